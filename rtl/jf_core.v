@@ -1,0 +1,292 @@
+module jf_core (
+    clk,
+    rst_n,
+    fatal_req_i,
+    int_occ_i,
+    nospare_i,
+    internal_i,
+    alarm_en_i,
+    alarm_timeout_i,
+    alarm_ack_i,
+    rst_req_en_i,
+    rst_timeout_i,
+    rst_ack_s_i,
+    err_mode_i,
+    err_period_i,
+    err_min_i,
+    release_i,
+    err_ack_s_i,
+    test_mismatch_i,
+    err_out_n_o,
+    rst_req_o,
+    mismatch_o,
+    vote_err_o,
+    fatal_o,
+    asserted_o,
+    release_pending_o,
+    ack_seen_o,
+    alarm_armed_o,
+    alarm_pending_o,
+    rst_state_o,
+    rst_done_o,
+    rst_timeout_o
+);
+
+  // shared constants, most of them belong to other units
+  /* verilator lint_off UNUSEDPARAM */
+  `include "jf_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer REACTION_STATE_W = 1 + 2 + TIMER_W + RST_STATE_W + 1 + TIMER_W + 2;
+  localparam integer ERROUT_STATE_W = 2 + TIMER_W + TIMER_W + 2;
+  localparam integer COPY_STATE_W = REACTION_STATE_W + ERROUT_STATE_W;
+  localparam integer VOTES = 3;
+
+  input wire clk;
+  input wire rst_n;
+  input wire fatal_req_i;
+  input wire int_occ_i;
+  input wire nospare_i;
+  input wire internal_i;
+  input wire alarm_en_i;
+  input wire [TIMER_W-1:0] alarm_timeout_i;
+  input wire alarm_ack_i;
+  input wire rst_req_en_i;
+  input wire [TIMER_W-1:0] rst_timeout_i;
+  input wire rst_ack_s_i;
+  input wire err_mode_i;
+  input wire [TIMER_W-1:0] err_period_i;
+  input wire [TIMER_W-1:0] err_min_i;
+  input wire release_i;
+  input wire err_ack_s_i;
+  input wire test_mismatch_i;
+  output wire err_out_n_o;
+  output wire rst_req_o;
+  output wire mismatch_o;
+  output wire vote_err_o;
+  output wire fatal_o;
+  output wire asserted_o;
+  output wire release_pending_o;
+  output wire ack_seen_o;
+  output wire alarm_armed_o;
+  output wire alarm_pending_o;
+  output wire [RST_STATE_W-1:0] rst_state_o;
+  output wire rst_done_o;
+  output wire rst_timeout_o;
+
+  // first copy
+  wire                        fatal_set_a;
+  wire                        fatal_a;
+  wire                        armed_a;
+  wire                        pending_a;
+  wire [     RST_STATE_W-1:0] rst_state_a;
+  wire                        rst_req_a;
+  wire [         TIMER_W-1:0] rst_count_a;
+  wire                        rst_done_a;
+  wire                        rst_timeout_a;
+  wire                        release_a;
+  wire                        start_a;
+  wire                        asserted_a;
+  wire                        relp_a;
+  wire                        pin_a;
+  wire [REACTION_STATE_W-1:0] reaction_state_a;
+  wire [  ERROUT_STATE_W-1:0] errout_state_a;
+
+  // second copy, its status only reaches the comparator
+  wire                        fatal_set_b;
+  wire                        fatal_b;
+  wire                        release_b;
+  wire                        start_b;
+  wire                        pin_b;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                        armed_b;
+  wire                        pending_b;
+  wire [     RST_STATE_W-1:0] rst_state_b;
+  wire                        rst_req_b;
+  wire [         TIMER_W-1:0] rst_count_b;
+  wire                        rst_done_b;
+  wire                        rst_timeout_b;
+  wire                        asserted_b;
+  wire                        relp_b;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [REACTION_STATE_W-1:0] reaction_state_b;
+  wire [  ERROUT_STATE_W-1:0] errout_state_b;
+
+  wire [    COPY_STATE_W-1:0] state_a;
+  wire [    COPY_STATE_W-1:0] state_b;
+  wire                        copies_differ;
+  reg                         mm_q;
+
+  // voted acknowledge flags
+  reg  [           VOTES-1:0] seen_q;
+  reg  [           VOTES-1:0] ack_prev_q;
+  reg                         vote_err_q;
+  wire                        seen_vote;
+  wire                        ack_prev_vote;
+  wire                        vote_disagree;
+  wire                        seen_clear;
+  wire                        seen_d;
+
+  (* keep_hierarchy *)
+  jf_reaction u_reaction_a (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fatal_req_i       (fatal_req_i),
+      .int_occ_i         (int_occ_i),
+      .nospare_i         (nospare_i),
+      .internal_i        (internal_i),
+      .release_i         (release_a),
+      .alarm_en_i        (alarm_en_i),
+      .alarm_timeout_i   (alarm_timeout_i),
+      .alarm_ack_i       (alarm_ack_i),
+      .rst_req_en_i      (rst_req_en_i),
+      .rst_timeout_i     (rst_timeout_i),
+      .rst_ack_s_i       (rst_ack_s_i),
+      .reload_i          (mm_q),
+      .reload_rst_state_i(rst_state_a),
+      .reload_rst_req_i  (rst_req_a),
+      .reload_rst_count_i(rst_count_a),
+      .flip_pending_i    (1'b0),
+      .fatal_set_o       (fatal_set_a),
+      .fatal_o           (fatal_a),
+      .alarm_armed_o     (armed_a),
+      .alarm_pending_o   (pending_a),
+      .rst_state_o       (rst_state_a),
+      .rst_req_o         (rst_req_a),
+      .rst_count_o       (rst_count_a),
+      .rst_done_o        (rst_done_a),
+      .rst_timeout_o     (rst_timeout_a),
+      .state_o           (reaction_state_a)
+  );
+
+  (* keep_hierarchy *)
+  jf_errout u_errout_a (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .fatal_i          (fatal_a),
+      .fatal_set_i      (fatal_set_a),
+      .seen_i           (seen_vote),
+      .mode_i           (err_mode_i),
+      .period_i         (err_period_i),
+      .min_i            (err_min_i),
+      .release_cmd_i    (release_i),
+      .reload_i         (mm_q),
+      .release_o        (release_a),
+      .start_o          (start_a),
+      .asserted_o       (asserted_a),
+      .release_pending_o(relp_a),
+      .pin_o            (pin_a),
+      .state_o          (errout_state_a)
+  );
+
+  // the test write corrupts the second copy only
+  (* keep_hierarchy *)
+  jf_reaction u_reaction_b (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fatal_req_i       (fatal_req_i),
+      .int_occ_i         (int_occ_i),
+      .nospare_i         (nospare_i),
+      .internal_i        (internal_i),
+      .release_i         (release_b),
+      .alarm_en_i        (alarm_en_i),
+      .alarm_timeout_i   (alarm_timeout_i),
+      .alarm_ack_i       (alarm_ack_i),
+      .rst_req_en_i      (rst_req_en_i),
+      .rst_timeout_i     (rst_timeout_i),
+      .rst_ack_s_i       (rst_ack_s_i),
+      .reload_i          (mm_q),
+      .reload_rst_state_i(rst_state_a),
+      .reload_rst_req_i  (rst_req_a),
+      .reload_rst_count_i(rst_count_a),
+      .flip_pending_i    (test_mismatch_i),
+      .fatal_set_o       (fatal_set_b),
+      .fatal_o           (fatal_b),
+      .alarm_armed_o     (armed_b),
+      .alarm_pending_o   (pending_b),
+      .rst_state_o       (rst_state_b),
+      .rst_req_o         (rst_req_b),
+      .rst_count_o       (rst_count_b),
+      .rst_done_o        (rst_done_b),
+      .rst_timeout_o     (rst_timeout_b),
+      .state_o           (reaction_state_b)
+  );
+
+  (* keep_hierarchy *)
+  jf_errout u_errout_b (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .fatal_i          (fatal_b),
+      .fatal_set_i      (fatal_set_b),
+      .seen_i           (seen_vote),
+      .mode_i           (err_mode_i),
+      .period_i         (err_period_i),
+      .min_i            (err_min_i),
+      .release_cmd_i    (release_i),
+      .reload_i         (mm_q),
+      .release_o        (release_b),
+      .start_o          (start_b),
+      .asserted_o       (asserted_b),
+      .release_pending_o(relp_b),
+      .pin_o            (pin_b),
+      .state_o          (errout_state_b)
+  );
+
+  // comparator
+  assign state_a = {reaction_state_a, errout_state_a};
+  assign state_b = {reaction_state_b, errout_state_b};
+  assign copies_differ = |(state_a ^ state_b);
+
+  // a detection reloads both copies, so it masks the next compare
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mm_q <= 1'b0;
+    else mm_q <= ~mm_q & copies_differ;
+  end
+
+  // acknowledge seen, triplicated
+  assign seen_vote = (seen_q[0] & seen_q[1]) | (seen_q[0] & seen_q[2]) | (seen_q[1] & seen_q[2]);
+  assign ack_prev_vote = (ack_prev_q[0] & ack_prev_q[1]) | (ack_prev_q[0] & ack_prev_q[2]) |
+      (ack_prev_q[1] & ack_prev_q[2]);
+  assign vote_disagree = ~(&seen_q | ~|seen_q) | ~(&ack_prev_q | ~|ack_prev_q);
+
+  assign seen_clear = start_a | start_b | release_a | release_b;
+  assign seen_d = ~seen_clear & (seen_vote | (err_ack_s_i & ~ack_prev_vote));
+
+  // keep stops synthesis from merging the replicas, which share one next state
+  genvar replica;
+  generate
+    for (replica = 0; replica < VOTES; replica = replica + 1) begin : g_vote
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          seen_q[replica] <= 1'b0;
+          ack_prev_q[replica] <= 1'b0;
+        end else begin
+          seen_q[replica] <= seen_d;
+          ack_prev_q[replica] <= err_ack_s_i;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) vote_err_q <= 1'b0;
+    else vote_err_q <= vote_disagree;
+  end
+
+  // outputs
+  assign err_out_n_o = pin_a & pin_b;
+  assign rst_req_o = rst_req_a;
+  assign mismatch_o = mm_q;
+  assign vote_err_o = vote_err_q;
+  assign fatal_o = fatal_a;
+  assign asserted_o = asserted_a;
+  assign release_pending_o = relp_a;
+  assign ack_seen_o = seen_vote;
+  assign alarm_armed_o = armed_a;
+  assign alarm_pending_o = pending_a;
+  assign rst_state_o = rst_state_a;
+  assign rst_done_o = rst_done_a;
+  assign rst_timeout_o = rst_timeout_a;
+
+endmodule
