@@ -1,0 +1,159 @@
+module jf_log_fifo #(
+    parameter integer LOG_DEPTH = 32
+) (
+    clk,
+    rst_n,
+    write_i,
+    write_word_i,
+    pop_i,
+    count_o,
+    full_o,
+    head_valid_o,
+    head_word_o,
+    parity_bad_o
+);
+
+  // shared constants, only some of them used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "jf_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer ENTRY_W = INDEX_W + SEV_W + 1 + TS_W;
+  localparam integer WORD_W = ENTRY_W + 1;
+  localparam integer ADDR_W = $clog2(LOG_DEPTH);
+  localparam integer COUNT_W = 7;
+  localparam [COUNT_W-1:0] COUNT_FULL = LOG_DEPTH[COUNT_W-1:0];
+  localparam [COUNT_W-1:0] COUNT_ONE = 7'd1;
+  localparam [COUNT_W-1:0] COUNT_TWO = 7'd2;
+  localparam [COUNT_W-1:0] COUNT_THREE = 7'd3;
+  localparam [ADDR_W-1:0] THIRD_OFFSET = 2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire write_i;
+  input wire [WORD_W-1:0] write_word_i;
+  input wire pop_i;
+  output wire [COUNT_W-1:0] count_o;
+  output wire full_o;
+  output wire head_valid_o;
+  output wire [WORD_W-1:0] head_word_o;
+  output wire parity_bad_o;
+
+  reg  [COUNT_W-1:0] count_q;
+  reg  [ ADDR_W-1:0] read_ptr_q;
+  reg  [ ADDR_W-1:0] write_ptr_q;
+  reg                head_valid_q;
+  reg  [ WORD_W-1:0] head_q;
+  reg  [ WORD_W-1:0] second_q;
+  reg                bypass_q;
+  reg  [ WORD_W-1:0] bypass_word_q;
+  reg                control_par_q;
+
+  wire [COUNT_W-1:0] count_d;
+  wire [ ADDR_W-1:0] read_ptr_d;
+  wire [ ADDR_W-1:0] write_ptr_d;
+  wire               head_valid_d;
+  reg  [ WORD_W-1:0] head_d;
+  reg  [ WORD_W-1:0] second_d;
+  wire               bypass_d;
+  wire [ WORD_W-1:0] bypass_word_d;
+
+  wire               pop;
+  wire               held_one;
+  wire               held_two;
+  wire               held_three;
+  wire [ WORD_W-1:0] ram_word;
+  wire [ WORD_W-1:0] third_word;
+
+  assign pop = pop_i & (count_q != {COUNT_W{1'b0}});
+  assign held_one = count_q >= COUNT_ONE;
+  assign held_two = count_q >= COUNT_TWO;
+  assign held_three = count_q >= COUNT_THREE;
+
+  assign count_d = count_q + {{(COUNT_W - 1) {1'b0}}, write_i} - {{(COUNT_W - 1) {1'b0}}, pop};
+  assign read_ptr_d = read_ptr_q + {{(ADDR_W - 1) {1'b0}}, pop};
+  assign write_ptr_d = write_ptr_q + {{(ADDR_W - 1) {1'b0}}, write_i};
+  assign head_valid_d = count_d != {COUNT_W{1'b0}};
+
+  // every entry is written to the RAM, the first two are also held in registers
+  // and the third is read a cycle ahead to cover the read latency
+  jf_ram #(
+      .WIDTH(WORD_W),
+      .DEPTH(LOG_DEPTH)
+  ) u_ram (
+      .clk      (clk),
+      .wr_en_i  (write_i),
+      .wr_addr_i(write_ptr_q),
+      .wr_data_i(write_word_i),
+      .rd_en_i  (count_d > COUNT_TWO),
+      .rd_addr_i(read_ptr_d + THIRD_OFFSET),
+      .rd_data_o(ram_word)
+  );
+
+  // a third entry written on the read edge comes from the bypass
+  assign bypass_d = write_i & (count_d == COUNT_THREE);
+  assign bypass_word_d = write_i ? write_word_i : bypass_word_q;
+  assign third_word = bypass_q ? bypass_word_q : ram_word;
+
+  // head and second entry after this edge
+  always @* begin
+    if (pop) begin
+      if (held_two) begin
+        head_d = second_q;
+      end else begin
+        head_d = write_word_i & {WORD_W{write_i}};
+      end
+      if (held_three) begin
+        second_d = third_word;
+      end else begin
+        second_d = write_word_i & {WORD_W{write_i & held_two}};
+      end
+    end else begin
+      if (held_one) begin
+        head_d = head_q;
+      end else begin
+        head_d = write_word_i & {WORD_W{write_i}};
+      end
+      if (held_two) begin
+        second_d = second_q;
+      end else begin
+        second_d = write_word_i & {WORD_W{write_i & held_one}};
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q       <= {COUNT_W{1'b0}};
+      read_ptr_q    <= {ADDR_W{1'b0}};
+      write_ptr_q   <= {ADDR_W{1'b0}};
+      head_valid_q  <= 1'b0;
+      head_q        <= {WORD_W{1'b0}};
+      second_q      <= {WORD_W{1'b0}};
+      bypass_q      <= 1'b0;
+      bypass_word_q <= {WORD_W{1'b0}};
+      control_par_q <= 1'b0;
+    end else begin
+      count_q       <= count_d;
+      read_ptr_q    <= read_ptr_d;
+      write_ptr_q   <= write_ptr_d;
+      head_valid_q  <= head_valid_d;
+      head_q        <= head_d;
+      second_q      <= second_d;
+      bypass_q      <= bypass_d;
+      bypass_word_q <= bypass_word_d;
+      control_par_q <= ^{count_d, read_ptr_d, write_ptr_d, head_valid_d, bypass_d};
+    end
+  end
+
+  // words carry even parity
+  assign parity_bad_o = (^head_q) | (^second_q) |
+      (control_par_q ^ (^{count_q, read_ptr_q, write_ptr_q, head_valid_q, bypass_q})) |
+      (count_q > COUNT_FULL);
+
+  assign count_o = count_q;
+  assign full_o = count_q == COUNT_FULL;
+  assign head_valid_o = head_valid_q;
+  assign head_word_o = head_q;
+
+endmodule
