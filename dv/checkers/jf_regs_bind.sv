@@ -1,0 +1,50 @@
+bind jf_regs jf_regs_checker #(
+    .NUM_FAULTS(NUM_FAULTS)
+) u_regs_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(psel),
+    .pwrite(pwrite),
+    .paddr(paddr),
+    .pwdata(pwdata),
+    .pstrb(pstrb),
+    .privileged(pprot[0]),
+    .pready(pready),
+    .pslverr(pslverr),
+    .prdata(prdata),
+    .irq_o(irq_o),
+    .lock(lock),
+    .events(events),
+    .event_en(event_en),
+    .commands({
+      cmd_status_clear_o,
+      cmd_esc_restart_o,
+      cmd_alarm_ack_o,
+      cmd_release_o,
+      cmd_test_mismatch_o,
+      cmd_log_pop_o,
+      cmd_ff_clear_o,
+      cmd_ovf_clear_o
+    }),
+    .covered({
+      policy,
+      cfg_inject_o,
+      cfg_esc_leak_o,
+      cfg_esc_threshold_o,
+      event_en,
+      cfg_alarm_timeout_o,
+      cfg_err_period_o,
+      cfg_err_min_o,
+      cfg_rst_timeout_o,
+      cfg_rb_window_o,
+      cfg_rb_timeout_o,
+      cfg_rb_limit_o,
+      cfg_rb_spares_o,
+      cfg_err_mode_o,
+      cfg_alarm_en_o,
+      cfg_rst_req_en_o,
+      u_cfg.u_ctrl.parity_q
+    }),
+    .parity_bad(lock_bad | control_bad | cfg_bad | policy_bad | event_bad | read_bad),
+    .cfg_parity_err(cfg_parity_err_o)
+);
