@@ -1,0 +1,127 @@
+module jf_input #(
+    parameter integer NUM_FAULTS = 256
+) (
+    clk,
+    rst_n,
+    fault_i,
+    inject_i,
+    filter_len_i,
+    level_mode_i,
+    enable_i,
+    status_clear_i,
+    level_o,
+    gated_o,
+    occ_o,
+    status_o,
+    parity_err_o
+);
+
+  // shared constants, only some of them used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "jf_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [NUM_FAULTS-1:0] fault_i;
+  input wire [NUM_FAULTS-1:0] inject_i;
+  input wire [NUM_FAULTS*FILTER_W-1:0] filter_len_i;
+  input wire [NUM_FAULTS-1:0] level_mode_i;
+  input wire [NUM_FAULTS-1:0] enable_i;
+  input wire [NUM_FAULTS-1:0] status_clear_i;
+  output wire [NUM_FAULTS-1:0] level_o;
+  output wire [NUM_FAULTS-1:0] gated_o;
+  output wire [NUM_FAULTS-1:0] occ_o;
+  output wire [NUM_FAULTS-1:0] status_o;
+  output wire parity_err_o;
+
+  wire [         NUM_FAULTS-1:0] line;
+  wire [         NUM_FAULTS-1:0] sync;
+
+  reg  [NUM_FAULTS*FILTER_W-1:0] count_q;
+  reg  [         NUM_FAULTS-1:0] level_q;
+  reg  [         NUM_FAULTS-1:0] gated_q;
+  reg  [         NUM_FAULTS-1:0] occ_q;
+  reg  [         NUM_FAULTS-1:0] status_q;
+  reg  [         NUM_FAULTS-1:0] parity_q;
+  reg                            parity_err_q;
+
+  wire [NUM_FAULTS*FILTER_W-1:0] count_d;
+  wire [         NUM_FAULTS-1:0] level_d;
+  wire [         NUM_FAULTS-1:0] gated_d;
+  wire [         NUM_FAULTS-1:0] occ_d;
+  wire [         NUM_FAULTS-1:0] status_d;
+  wire [         NUM_FAULTS-1:0] parity_d;
+  wire [         NUM_FAULTS-1:0] parity_bad;
+
+  // injection ahead of the synchronizer
+  assign line = fault_i | inject_i;
+
+  jf_sync #(
+      .WIDTH(NUM_FAULTS)
+  ) u_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (line),
+      .q_o  (sync)
+  );
+
+  genvar i;
+  generate
+    for (i = 0; i < NUM_FAULTS; i = i + 1) begin : g_fault
+      wire [FILTER_W-1:0] count;
+      wire [FILTER_W-1:0] length;
+      wire                differ;
+      wire                settled;
+
+      assign count = count_q[i*FILTER_W+:FILTER_W];
+      assign length = filter_len_i[i*FILTER_W+:FILTER_W];
+      assign differ = sync[i] ^ level_q[i];
+      assign settled = count >= length;
+
+      // glitch filter
+      assign level_d[i] = level_q[i] ^ (differ & settled);
+      assign count_d[i*FILTER_W+:FILTER_W] = (differ & ~settled) ? count + 1'b1 : {FILTER_W{1'b0}};
+
+      // gated level and occurrence
+      assign gated_d[i] = level_d[i] & enable_i[i];
+      assign occ_d[i] = gated_d[i] & ~gated_q[i];
+
+      // sticky status, set wins over clear
+      assign status_d[i] = (enable_i[i] & (occ_q[i] | (level_mode_i[i] & gated_q[i]))) |
+          (status_q[i] & ~status_clear_i[i]);
+
+      // parity
+      assign parity_d[i] = ^{count_d[i*FILTER_W+:FILTER_W], level_d[i], gated_d[i], occ_d[i],
+                             status_d[i]};
+      assign parity_bad[i] = parity_q[i] ^ (^{count, level_q[i], gated_q[i], occ_q[i], status_q[i]});
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q      <= {NUM_FAULTS * FILTER_W{1'b0}};
+      level_q      <= {NUM_FAULTS{1'b0}};
+      gated_q      <= {NUM_FAULTS{1'b0}};
+      occ_q        <= {NUM_FAULTS{1'b0}};
+      status_q     <= {NUM_FAULTS{1'b0}};
+      parity_q     <= {NUM_FAULTS{1'b0}};
+      parity_err_q <= 1'b0;
+    end else begin
+      count_q      <= count_d;
+      level_q      <= level_d;
+      gated_q      <= gated_d;
+      occ_q        <= occ_d;
+      status_q     <= status_d;
+      parity_q     <= parity_d;
+      parity_err_q <= |parity_bad;
+    end
+  end
+
+  assign level_o      = level_q;
+  assign gated_o      = gated_q;
+  assign occ_o        = occ_q;
+  assign status_o     = status_q;
+  assign parity_err_o = parity_err_q;
+
+endmodule
