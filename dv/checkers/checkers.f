@@ -1,0 +1,12 @@
+jf_input_checker.sv
+jf_input_bind.sv
+jf_policy_checker.sv
+jf_policy_bind.sv
+jf_core_checker.sv
+jf_core_bind.sv
+jf_rollback_checker.sv
+jf_rollback_bind.sv
+jf_log_checker.sv
+jf_log_bind.sv
+jf_regs_checker.sv
+jf_regs_bind.sv
