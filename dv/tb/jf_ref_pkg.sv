@@ -1,0 +1,1329 @@
+package jf_ref_pkg;
+
+  // constants below are shared with the testbench, so some stay unused here
+  /* verilator lint_off UNUSEDPARAM */
+
+  // size limits
+  localparam int MAX_FAULTS = 512;
+  localparam int MAX_PAIRS = 8;
+  localparam int NUM_INTERNAL = 7;
+  localparam int NUM_PROFILES = 4;
+  localparam int QUEUE_DEPTH = 2;
+
+  // severities
+  localparam bit [1:0] SEV_IGNORE = 2'd0;
+  localparam bit [1:0] SEV_INTERRUPT = 2'd1;
+  localparam bit [1:0] SEV_RECOVERABLE = 2'd2;
+  localparam bit [1:0] SEV_FATAL = 2'd3;
+
+  // pair sequencer states
+  localparam bit [2:0] PAIR_ACTIVE = 3'd0;
+  localparam bit [2:0] PAIR_RB_WAIT = 3'd1;
+  localparam bit [2:0] PAIR_RB_REQ = 3'd2;
+  localparam bit [2:0] PAIR_RB_DROP = 3'd3;
+  localparam bit [2:0] PAIR_OBSERVE = 3'd4;
+  localparam bit [2:0] PAIR_ISOLATED = 3'd5;
+  localparam bit [2:0] PAIR_FAILED = 3'd6;
+
+  // global rollback states
+  localparam bit [2:0] GLOBAL_NORMAL = 3'd0;
+  localparam bit [2:0] GLOBAL_ROLLBACK = 3'd1;
+  localparam bit [2:0] GLOBAL_DEGRADED = 3'd2;
+  localparam bit [2:0] GLOBAL_DEGRADED_ROLLBACK = 3'd3;
+  localparam bit [2:0] GLOBAL_SAFE_FAILURE = 3'd4;
+
+  // reset handshake states
+  localparam bit [2:0] RST_IDLE = 3'd0;
+  localparam bit [2:0] RST_WAIT_LOW = 3'd1;
+  localparam bit [2:0] RST_REQ = 3'd2;
+  localparam bit [2:0] RST_DROP = 3'd3;
+  localparam bit [2:0] RST_DONE = 3'd4;
+
+  // internal fault bits
+  localparam int INT_MISMATCH = 0;
+  localparam int INT_CFG_PARITY = 1;
+  localparam int INT_INPUT_PARITY = 2;
+  localparam int INT_POLICY_PARITY = 3;
+  localparam int INT_PAIR_PARITY = 4;
+  localparam int INT_LOG_PARITY = 5;
+  localparam int INT_VOTE = 6;
+
+  // event bits
+  localparam int EV_INTERRUPT = 0;
+  localparam int EV_RB_DONE = 1;
+  localparam int EV_PAIR_ISOLATED = 2;
+  localparam int EV_LOG_NOT_EMPTY = 3;
+  localparam int EV_LOG_OVERFLOW = 4;
+  localparam int EV_LOCK_VIOLATION = 5;
+  localparam int EV_RST_DONE = 6;
+  localparam int EV_RST_TIMEOUT = 7;
+  localparam int EV_INTERNAL = 8;
+
+  // register offsets
+  localparam bit [11:0] ADDR_ID = 12'h000;
+  localparam bit [11:0] ADDR_PARAMS = 12'h004;
+  localparam bit [11:0] ADDR_CTRL = 12'h008;
+  localparam bit [11:0] ADDR_ALARM_TIMEOUT = 12'h00C;
+  localparam bit [11:0] ADDR_ALARM_ACK = 12'h010;
+  localparam bit [11:0] ADDR_ERR_CFG = 12'h014;
+  localparam bit [11:0] ADDR_ERR_PERIOD = 12'h018;
+  localparam bit [11:0] ADDR_ERR_MIN = 12'h01C;
+  localparam bit [11:0] ADDR_ERR_RELEASE = 12'h020;
+  localparam bit [11:0] ADDR_RST_TIMEOUT = 12'h024;
+  localparam bit [11:0] ADDR_RB_CFG = 12'h028;
+  localparam bit [11:0] ADDR_RB_WINDOW = 12'h02C;
+  localparam bit [11:0] ADDR_RB_TIMEOUT = 12'h030;
+  localparam bit [11:0] ADDR_TEST = 12'h034;
+  localparam bit [11:0] ADDR_LOCK = 12'h038;
+  localparam bit [11:0] ADDR_KEY = 12'h03C;
+  localparam bit [11:0] ADDR_ESC_PROF0 = 12'h040;
+  localparam bit [11:0] ADDR_EVENTS = 12'h050;
+  localparam bit [11:0] ADDR_EVENT_EN = 12'h054;
+  localparam bit [11:0] ADDR_INTFAULT = 12'h058;
+  localparam bit [11:0] ADDR_STATE = 12'h05C;
+  localparam bit [11:0] ADDR_PAIR_STATE = 12'h060;
+  localparam bit [11:0] ADDR_PAIR_ATTEMPT = 12'h064;
+  localparam bit [11:0] ADDR_LOG_STATUS = 12'h068;
+  localparam bit [11:0] ADDR_LOG_OVERFLOW = 12'h06C;
+  localparam bit [11:0] ADDR_LOG_HEAD = 12'h070;
+  localparam bit [11:0] ADDR_LOG_HEAD_TS_LO = 12'h074;
+  localparam bit [11:0] ADDR_LOG_HEAD_TS_HI = 12'h078;
+  localparam bit [11:0] ADDR_LOG_POP = 12'h07C;
+  localparam bit [11:0] ADDR_FF_INFO = 12'h080;
+  localparam bit [11:0] ADDR_FF_TS_LO = 12'h084;
+  localparam bit [11:0] ADDR_FF_TS_HI = 12'h088;
+  localparam bit [11:0] ADDR_STATUS0 = 12'h100;
+  localparam bit [11:0] ADDR_INJECT0 = 12'h140;
+  localparam bit [11:0] ADDR_LEVEL0 = 12'h180;
+  localparam bit [11:0] ADDR_POLICY0 = 12'h800;
+
+  // constants
+  localparam bit [31:0] ID_VALUE = 32'h4A46_4355;
+  localparam bit [31:0] KEY_FIRST = 32'h4B45_5931;
+  localparam bit [31:0] KEY_SECOND = 32'h4B45_5932;
+  localparam bit [16:0] POLICY_RESET = 17'h1_0003;
+  localparam bit [23:0] COUNT_MAX = 24'hFF_FFFF;
+  localparam bit [23:0] MIN_RB_WINDOW = 24'd32;
+  /* verilator lint_on UNUSEDPARAM */
+
+  // one copy of the reaction and error-out controllers
+  typedef struct packed {
+    bit        fatal;
+    bit        armed;
+    bit        pending;
+    bit [23:0] alarm_count;
+    bit [2:0]  rst_state;
+    bit [23:0] rst_count;
+    bit        rst_req;
+    bit        rst_done;
+    bit        rst_timeout;
+    bit        asserted;
+    bit        release_pending;
+    bit [23:0] min_count;
+    bit [23:0] toggle_count;
+    bit        phase;
+    bit        pin;
+  } copy_t;
+
+  // one pair sequencer
+  typedef struct packed {
+    bit [2:0]  state;
+    bit [2:0]  attempt;
+    bit        recur;
+    bit [23:0] handshake_count;
+    bit [23:0] window_count;
+    bit        req;
+  } pair_t;
+
+  // one log entry
+  typedef struct packed {
+    bit [9:0]  index;
+    bit [1:0]  sev;
+    bit        esc;
+    bit [63:0] ts;
+  } entry_t;
+
+  // the model classes are declared inside their package
+  /* verilator lint_off DECLFILENAME */
+
+  // occurrence vector of one cycle, kept sparse in rising fault index
+  class jf_ref_vector;
+    int unsigned index[$];
+    bit [2:0] code[$];
+    /* verilator lint_off UNUSEDSIGNAL */
+    // read by the model through the handle, which lint does not see
+    bit [63:0] ts;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    function new(bit [63:0] stamp);
+      ts = stamp;
+    endfunction
+
+    function void add(int unsigned fault_index, bit [2:0] fault_code);
+      int position = index.size();
+      while (position > 0 && index[position-1] > fault_index) position--;
+      index.insert(position, fault_index);
+      code.insert(position, fault_code);
+    endfunction
+
+    function int size();
+      return index.size();
+    endfunction
+  endclass
+
+  class jf_ref_model;
+
+    // members read only by the testbench through the handle look unused to lint
+    /* verilator lint_off UNUSEDSIGNAL */
+
+    // predicted outputs in the cycle after the last step
+    bit err_out_n;
+    bit irq;
+    bit [7:0] rb_req;
+    bit [7:0] pair_isolate;
+    bit rst_req;
+    bit pready;
+    bit [31:0] prdata;
+    bit pslverr;
+
+    // set with pready when prdata and pslverr carry a read response
+    bit read_response;
+
+    // edge number of the last active edge, all ones before edge 0
+    longint unsigned edge_count;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // counters since the last reset
+    int unsigned occurrences_total;
+    int unsigned entries_written;
+    longint unsigned overflow_total;
+
+    // setup phases that saw penable high, or access phases that saw psel or penable low
+    int unsigned apb_protocol_errors;
+
+    // sizes
+    int fault_count;
+    int pair_count;
+    int depth;
+    int fault_words;
+    bit [MAX_FAULTS-1:0] fault_mask;
+
+    // reset synchronizer and edge number
+    bit reset_sync1;
+    bit reset_sync2;
+    longint now;
+
+    // configuration
+    bit [1:0] ctrl;
+    bit [23:0] alarm_timeout;
+    bit err_mode;
+    bit [23:0] err_period;
+    bit [23:0] err_min;
+    bit [23:0] rst_timeout;
+    bit [2:0] rb_limit;
+    bit [2:0] rb_spares;
+    bit [23:0] rb_window;
+    bit [23:0] rb_timeout;
+    bit lock;
+    bit key_armed;
+    bit [3:0] threshold[NUM_PROFILES];
+    bit [23:0] leak_period[NUM_PROFILES];
+    bit [8:0] event_enable;
+    bit [MAX_FAULTS-1:0] inject;
+    bit [1:0] sev[MAX_FAULTS];
+    bit [2:0] pair[MAX_FAULTS];
+    bit [1:0] profile[MAX_FAULTS];
+    bit [3:0] filter_length[MAX_FAULTS];
+    bit [MAX_FAULTS-1:0] level_mode;
+    bit [MAX_FAULTS-1:0] enabled;
+
+    // input stage
+    bit [MAX_FAULTS-1:0] sync1;
+    bit [MAX_FAULTS-1:0] sync2;
+    bit [MAX_FAULTS-1:0] level;
+    bit [3:0] filter_count[MAX_FAULTS];
+    bit [MAX_FAULTS-1:0] gated;
+    bit [MAX_FAULTS-1:0] occ;
+    bit [MAX_FAULTS-1:0] status;
+
+    // classification and escalation
+    bit [MAX_FAULTS-1:0] esc;
+    bit [3:0] bucket[MAX_FAULTS];
+    bit [23:0] leak_count[NUM_PROFILES];
+    bit [NUM_PROFILES-1:0] tick;
+    bit fatal_req;
+    bit int_occ;
+    bit [MAX_PAIRS-1:0] rec_occ;
+    bit [MAX_PAIRS-1:0] rec_level;
+
+    // acknowledge synchronizers
+    bit [MAX_PAIRS-1:0] rb_ack_sync1;
+    bit [MAX_PAIRS-1:0] rb_ack_s;
+    bit rst_ack_sync1;
+    bit rst_ack_s;
+    bit err_ack_sync1;
+    bit err_ack_s;
+
+    // self-checking core
+    copy_t copies[2];
+    bit seen;
+    bit ack_previous;
+    bit mismatch;
+
+    // rollback sequencers
+    pair_t pairs[MAX_PAIRS];
+    bit rb_done_pulse;
+    bit isolated_pulse;
+
+    // internal faults
+    bit [NUM_INTERNAL-1:0] detect;
+    bit [NUM_INTERNAL-1:0] detect_before;
+    bit [NUM_INTERNAL-1:0] intfault;
+    bit ctrl_parity_flipped;
+    int unsigned forced_cycles[NUM_INTERNAL];
+    int forced_word_bit[$];
+    bit [11:0] forced_word_addr[$];
+
+    // events and interrupt
+    bit [8:0] events;
+
+    // event log
+    jf_ref_vector vector;
+    jf_ref_vector queue[$];
+    entry_t fifo[$];
+    bit [31:0] overflow_count;
+    int unsigned overflow_pipe[3];
+    bit overflow_added;
+    bit first_valid;
+    entry_t first_entry;
+
+    // apb slave
+    bit write_pending;
+    bit write_ok;
+    bit write_violation;
+    bit [11:0] transfer_addr;
+    bit [31:0] transfer_data;
+    int read_stage;
+    bit read_error;
+    bit [31:0] read_value;
+
+    function new(int num_faults, int num_pairs, int log_depth);
+      fault_count = num_faults;
+      pair_count = num_pairs;
+      depth = log_depth;
+      fault_words = (fault_count + 31) / 32;
+      fault_mask = '0;
+      for (int i = 0; i < fault_count; i++) fault_mask[i] = 1'b1;
+      async_reset();
+    endfunction
+
+    // flops in reset, called on every edge while rst_n is low and once when it falls
+    function void async_reset();
+      reset_sync1 = 1'b0;
+      reset_sync2 = 1'b0;
+      now = -1;
+      edge_count = '1;
+      occurrences_total = 0;
+      entries_written = 0;
+      overflow_total = 0;
+
+      ctrl = '0;
+      alarm_timeout = 24'h400;
+      err_mode = 1'b0;
+      err_period = 24'h10;
+      err_min = '0;
+      rst_timeout = 24'h400;
+      rb_limit = 3'd3;
+      rb_spares = 3'd0;
+      rb_window = 24'h100;
+      rb_timeout = 24'h400;
+      lock = 1'b0;
+      key_armed = 1'b0;
+      for (int k = 0; k < NUM_PROFILES; k++) begin
+        threshold[k]   = '0;
+        leak_period[k] = '0;
+        leak_count[k]  = '0;
+      end
+      tick = '0;
+      event_enable = '0;
+      inject = '0;
+      for (int i = 0; i < MAX_FAULTS; i++) begin
+        sev[i] = POLICY_RESET[1:0];
+        pair[i] = POLICY_RESET[6:4];
+        profile[i] = POLICY_RESET[9:8];
+        filter_length[i] = POLICY_RESET[15:12];
+        filter_count[i] = '0;
+        bucket[i] = '0;
+      end
+      level_mode = fault_mask;
+      enabled = fault_mask;
+
+      sync1 = '0;
+      sync2 = '0;
+      level = '0;
+      gated = '0;
+      occ = '0;
+      status = '0;
+      esc = '0;
+      fatal_req = 1'b0;
+      int_occ = 1'b0;
+      rec_occ = '0;
+      rec_level = '0;
+
+      rb_ack_sync1 = '0;
+      rb_ack_s = '0;
+      rst_ack_sync1 = 1'b0;
+      rst_ack_s = 1'b0;
+      err_ack_sync1 = 1'b0;
+      err_ack_s = 1'b0;
+
+      for (int c = 0; c < 2; c++) begin
+        copies[c] = '0;
+        copies[c].asserted = 1'b1;
+        copies[c].phase = 1'b1;
+        copies[c].rst_state = RST_IDLE;
+      end
+      seen = 1'b0;
+      ack_previous = 1'b0;
+      mismatch = 1'b0;
+
+      for (int p = 0; p < MAX_PAIRS; p++) pairs[p] = '0;
+      rb_done_pulse = 1'b0;
+      isolated_pulse = 1'b0;
+
+      detect = '0;
+      detect_before = '0;
+      intfault = '0;
+      ctrl_parity_flipped = 1'b0;
+      for (int b = 0; b < NUM_INTERNAL; b++) forced_cycles[b] = 0;
+      forced_word_bit.delete();
+      forced_word_addr.delete();
+
+      events = '0;
+      irq = 1'b0;
+
+      vector = null;
+      queue.delete();
+      fifo.delete();
+      overflow_count = '0;
+      for (int s = 0; s < 3; s++) overflow_pipe[s] = 0;
+      overflow_added = 1'b0;
+      first_valid = 1'b0;
+      first_entry = '0;
+
+      write_pending = 1'b0;
+      write_ok = 1'b0;
+      write_violation = 1'b0;
+      transfer_addr = '0;
+      transfer_data = '0;
+      read_stage = 0;
+      read_error = 1'b0;
+      read_value = '0;
+
+      drive_outputs(1'b0, '0, 1'b0, 1'b0);
+    endfunction
+
+    // helpers
+    static function bit [23:0] increment(bit [23:0] value);
+      return (value == COUNT_MAX) ? value : value + 24'd1;
+    endfunction
+
+    // an internal fault in the first cycles would stamp an edge before 0, so it reads 0
+    static function bit [63:0] stamp(longint edge_number);
+      return (edge_number < 0) ? 64'd0 : 64'(edge_number);
+    endfunction
+
+    static function bit [1:0] raise(bit [1:0] severity, bit escalate);
+      if (!escalate) return severity;
+      if (severity == SEV_INTERRUPT) return SEV_RECOVERABLE;
+      if (severity == SEV_RECOVERABLE) return SEV_FATAL;
+      return severity;
+    endfunction
+
+    function bit nospare();
+      for (int p = 0; p < pair_count; p++) if (pairs[p].state == PAIR_FAILED) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function bit [2:0] global_state();
+      bit failed = 1'b0;
+      bit isolated = 1'b0;
+      bit episode = 1'b0;
+      for (int p = 0; p < pair_count; p++) begin
+        if (pairs[p].state == PAIR_FAILED) failed = 1'b1;
+        if (pairs[p].state == PAIR_ISOLATED) isolated = 1'b1;
+        if (pairs[p].state >= PAIR_RB_WAIT && pairs[p].state <= PAIR_OBSERVE) episode = 1'b1;
+      end
+      if (failed) return GLOBAL_SAFE_FAILURE;
+      if (isolated && episode) return GLOBAL_DEGRADED_ROLLBACK;
+      if (isolated) return GLOBAL_DEGRADED;
+      if (episode) return GLOBAL_ROLLBACK;
+      return GLOBAL_NORMAL;
+    endfunction
+
+    // register decode
+    function bit in_array(bit [11:0] addr, bit [11:0] base, int count);
+      return (int'(addr) >= int'(base)) && (int'(addr) < int'(base) + 4 * count);
+    endfunction
+
+    function bit is_mapped(bit [11:0] addr);
+      if (addr[1:0] != 2'b00) return 1'b0;
+      if (addr <= ADDR_FF_TS_HI) return 1'b1;
+      if (in_array(addr, ADDR_STATUS0, fault_words)) return 1'b1;
+      if (in_array(addr, ADDR_INJECT0, fault_words)) return 1'b1;
+      if (in_array(addr, ADDR_LEVEL0, fault_words)) return 1'b1;
+      return in_array(addr, ADDR_POLICY0, fault_count);
+    endfunction
+
+    function bit is_read_only(bit [11:0] addr);
+      case (addr)
+        ADDR_ID, ADDR_PARAMS, ADDR_STATE, ADDR_PAIR_STATE, ADDR_PAIR_ATTEMPT, ADDR_LOG_STATUS,
+            ADDR_LOG_HEAD, ADDR_LOG_HEAD_TS_LO, ADDR_LOG_HEAD_TS_HI, ADDR_FF_TS_LO, ADDR_FF_TS_HI:
+        return 1'b1;
+        default: return in_array(addr, ADDR_LEVEL0, fault_words);
+      endcase
+    endfunction
+
+    function bit is_lock_covered(bit [11:0] addr);
+      case (addr)
+        ADDR_CTRL, ADDR_ALARM_TIMEOUT, ADDR_ERR_CFG, ADDR_ERR_PERIOD, ADDR_ERR_MIN, ADDR_RST_TIMEOUT,
+            ADDR_RB_CFG, ADDR_RB_WINDOW, ADDR_RB_TIMEOUT, ADDR_TEST, ADDR_EVENT_EN:
+        return 1'b1;
+        default: begin
+          if (in_array(addr, ADDR_ESC_PROF0, NUM_PROFILES)) return 1'b1;
+          if (in_array(addr, ADDR_INJECT0, fault_words)) return 1'b1;
+          return in_array(addr, ADDR_POLICY0, fault_count);
+        end
+      endcase
+    endfunction
+
+    function bit field_out_of_range(bit [11:0] addr, bit [23:0] data);
+      case (addr)
+        ADDR_ALARM_TIMEOUT, ADDR_RST_TIMEOUT, ADDR_RB_TIMEOUT: return data[23:0] == 24'd0;
+        ADDR_ERR_PERIOD: return data[23:0] == 24'd0 || data[0];
+        ADDR_RB_CFG: return data[2:0] == 3'd0 || int'(data[6:4]) > pair_count - 1;
+        ADDR_RB_WINDOW: return data[23:0] < MIN_RB_WINDOW;
+        default: begin
+          if (in_array(addr, ADDR_POLICY0, fault_count)) return int'(data[6:4]) >= pair_count;
+          return 1'b0;
+        end
+      endcase
+    endfunction
+
+    // error response from the inputs at S and the state at [S-1]
+    function void check_write(bit [11:0] addr, bit [23:0] data, bit [3:0] strb, bit privileged,
+                              output bit ok, output bit violation);
+      bit mapped = is_mapped(addr);
+      bit covered = mapped && is_lock_covered(addr);
+      bit released_pin = (addr == ADDR_ERR_CFG || addr == ADDR_ERR_PERIOD) && !copies[0].asserted;
+      violation = covered && lock;
+      ok = mapped && !is_read_only(addr) && strb == 4'hF && privileged &&
+          !field_out_of_range(addr, data) && !violation && !released_pin;
+    endfunction
+
+    function bit [31:0] entry_word(bit valid, bit [9:0] index, bit [1:0] severity, bit escalated);
+      bit [31:0] word = '0;
+      if (!valid) return word;
+      word[9:0] = index;
+      word[17:16] = severity;
+      word[20] = escalated;
+      word[31] = 1'b1;
+      return word;
+    endfunction
+
+    // register value in the current cycle, no side effect
+    function bit [31:0] peek(bit [11:0] addr);
+      bit [31:0] word = '0;
+      int k;
+      if (!is_mapped(addr)) return word;
+      case (addr)
+        ADDR_ID: word = ID_VALUE;
+        ADDR_PARAMS: begin
+          word[9:0]   = 10'(fault_count);
+          word[19:16] = 4'(pair_count);
+          word[30:24] = 7'(depth);
+        end
+        ADDR_CTRL: word[1:0] = ctrl;
+        ADDR_ALARM_TIMEOUT: word[23:0] = alarm_timeout;
+        ADDR_ERR_CFG: word[0] = err_mode;
+        ADDR_ERR_PERIOD: word[23:0] = err_period;
+        ADDR_ERR_MIN: word[23:0] = err_min;
+        ADDR_RST_TIMEOUT: word[23:0] = rst_timeout;
+        ADDR_RB_CFG: begin
+          word[2:0] = rb_limit;
+          word[6:4] = rb_spares;
+        end
+        ADDR_RB_WINDOW: word[23:0] = rb_window;
+        ADDR_RB_TIMEOUT: word[23:0] = rb_timeout;
+        ADDR_LOCK: word[0] = lock;
+        ADDR_EVENTS: word[8:0] = events;
+        ADDR_EVENT_EN: word[8:0] = event_enable;
+        ADDR_INTFAULT: word[6:0] = intfault;
+        ADDR_STATE: begin
+          word[0] = copies[0].fatal;
+          word[1] = copies[0].asserted;
+          word[2] = copies[0].pin & copies[1].pin;
+          word[3] = copies[0].release_pending;
+          word[4] = seen;
+          word[5] = copies[0].armed;
+          word[6] = copies[0].pending;
+          word[10:8] = copies[0].rst_state;
+          word[14:12] = global_state();
+          word[23:16] = isolate_vector();
+        end
+        ADDR_PAIR_STATE: for (int p = 0; p < pair_count; p++) word[4*p+:3] = pairs[p].state;
+        ADDR_PAIR_ATTEMPT: for (int p = 0; p < pair_count; p++) word[4*p+:3] = pairs[p].attempt;
+        ADDR_LOG_STATUS: word[6:0] = 7'(fifo.size());
+        ADDR_LOG_OVERFLOW: word = overflow_count;
+        ADDR_LOG_HEAD:
+        if (fifo.size() > 0) word = entry_word(1'b1, fifo[0].index, fifo[0].sev, fifo[0].esc);
+        ADDR_LOG_HEAD_TS_LO: if (fifo.size() > 0) word = fifo[0].ts[31:0];
+        ADDR_LOG_HEAD_TS_HI: if (fifo.size() > 0) word = fifo[0].ts[63:32];
+        ADDR_FF_INFO:
+        word = entry_word(first_valid, first_entry.index, first_entry.sev, first_entry.esc);
+        ADDR_FF_TS_LO: if (first_valid) word = first_entry.ts[31:0];
+        ADDR_FF_TS_HI: if (first_valid) word = first_entry.ts[63:32];
+        default: begin
+          if (in_array(addr, ADDR_ESC_PROF0, NUM_PROFILES)) begin
+            k = (int'(addr) - int'(ADDR_ESC_PROF0)) / 4;
+            word[3:0] = threshold[k];
+            word[31:8] = leak_period[k];
+          end else if (in_array(addr, ADDR_STATUS0, fault_words)) begin
+            k = (int'(addr) - int'(ADDR_STATUS0)) / 4;
+            word = status[32*k+:32];
+          end else if (in_array(addr, ADDR_INJECT0, fault_words)) begin
+            k = (int'(addr) - int'(ADDR_INJECT0)) / 4;
+            word = inject[32*k+:32];
+          end else if (in_array(addr, ADDR_LEVEL0, fault_words)) begin
+            k = (int'(addr) - int'(ADDR_LEVEL0)) / 4;
+            word = level[32*k+:32];
+          end else if (in_array(addr, ADDR_POLICY0, fault_count)) begin
+            k = (int'(addr) - int'(ADDR_POLICY0)) / 4;
+            word[1:0] = sev[k];
+            word[6:4] = pair[k];
+            word[9:8] = profile[k];
+            word[15:12] = filter_length[k];
+            word[16] = level_mode[k];
+          end
+        end
+      endcase
+      return word;
+    endfunction
+
+    function bit [7:0] isolate_vector();
+      bit [7:0] vector_bits = '0;
+      for (int p = 0; p < pair_count; p++) vector_bits[p] = pairs[p].state == PAIR_ISOLATED;
+      return vector_bits;
+    endfunction
+
+    // register contents from an accepted write completing at this edge
+    function void apply_write(bit [11:0] addr, bit [31:0] data);
+      int k;
+      case (addr)
+        ADDR_CTRL: begin
+          ctrl = data[1:0];
+          ctrl_parity_flipped = 1'b0;
+        end
+        ADDR_ALARM_TIMEOUT: alarm_timeout = data[23:0];
+        ADDR_ERR_CFG: err_mode = data[0];
+        ADDR_ERR_PERIOD: err_period = data[23:0];
+        ADDR_ERR_MIN: err_min = data[23:0];
+        ADDR_RST_TIMEOUT: rst_timeout = data[23:0];
+        ADDR_RB_CFG: begin
+          rb_limit  = data[2:0];
+          rb_spares = data[6:4];
+        end
+        ADDR_RB_WINDOW: rb_window = data[23:0];
+        ADDR_RB_TIMEOUT: rb_timeout = data[23:0];
+        // a second flip repairs the parity
+        ADDR_TEST: if (data[1]) ctrl_parity_flipped = !ctrl_parity_flipped;
+        ADDR_LOCK: lock = 1'b1;
+        ADDR_EVENT_EN: event_enable = data[8:0];
+        default: begin
+          if (in_array(addr, ADDR_ESC_PROF0, NUM_PROFILES)) begin
+            k = (int'(addr) - int'(ADDR_ESC_PROF0)) / 4;
+            threshold[k] = data[3:0];
+            leak_period[k] = data[31:8];
+          end else if (in_array(addr, ADDR_INJECT0, fault_words)) begin
+            k = (int'(addr) - int'(ADDR_INJECT0)) / 4;
+            inject[32*k+:32] = data;
+            inject &= fault_mask;
+          end else if (in_array(addr, ADDR_POLICY0, fault_count)) begin
+            k = (int'(addr) - int'(ADDR_POLICY0)) / 4;
+            sev[k] = data[1:0];
+            pair[k] = data[6:4];
+            profile[k] = data[9:8];
+            filter_length[k] = data[15:12];
+            level_mode[k] = data[16];
+            enabled[k] = data[1:0] != SEV_IGNORE;
+          end
+        end
+      endcase
+
+      // a rewrite recomputes the parity of a forced word
+      for (int w = forced_word_addr.size() - 1; w >= 0; w--) begin
+        if (forced_word_addr[w] == addr) begin
+          forced_word_addr.delete(w);
+          forced_word_bit.delete(w);
+        end
+      end
+    endfunction
+
+    // one copy of the reaction and error-out controllers at one edge
+    function copy_t update_copy(copy_t current, bit spare_out, bit internal, bit ack,
+                                bit release_cmd, output bit start, output bit release_now);
+      copy_t next = current;
+      bit expire = current.armed && current.alarm_count >= alarm_timeout;
+      bit fatal_set = fatal_req || expire || spare_out || internal;
+      bit [23:0] half = {1'b0, err_period[23:1]};
+
+      release_now = current.asserted && current.release_pending && current.min_count >= err_min &&
+          seen && !fatal_set;
+      next.fatal = fatal_set || (current.fatal && !release_now);
+
+      // alarm
+      if (!ctrl[0] || expire) begin
+        next.armed = 1'b0;
+        next.pending = 1'b0;
+        next.alarm_count = '0;
+      end else if (current.armed && ack) begin
+        if (current.pending || int_occ) begin
+          next.alarm_count = 24'd1;
+          next.pending = 1'b0;
+        end else begin
+          next.armed = 1'b0;
+          next.alarm_count = '0;
+        end
+      end else if (current.armed && int_occ) begin
+        next.pending = 1'b1;
+        next.alarm_count = increment(current.alarm_count);
+      end else if (current.armed) begin
+        next.alarm_count = increment(current.alarm_count);
+      end else if (int_occ) begin
+        next.armed = 1'b1;
+        next.alarm_count = 24'd1;
+      end
+
+      // reset request handshake
+      next.rst_done = 1'b0;
+      next.rst_timeout = 1'b0;
+      case (current.rst_state)
+        RST_IDLE:
+        if (current.fatal) begin
+          if (ctrl[1]) begin
+            next.rst_count = 24'd1;
+            if (!rst_ack_s) begin
+              next.rst_state = RST_REQ;
+              next.rst_req   = 1'b1;
+            end else begin
+              next.rst_state = RST_WAIT_LOW;
+            end
+          end else begin
+            next.rst_state = RST_DONE;
+          end
+        end
+        RST_WAIT_LOW, RST_REQ, RST_DROP:
+        if (current.rst_state == RST_DROP && !rst_ack_s) begin
+          next.rst_state = RST_DONE;
+          next.rst_done  = 1'b1;
+        end else if (current.rst_count >= rst_timeout) begin
+          next.rst_req = 1'b0;
+          next.rst_state = RST_DONE;
+          next.rst_timeout = 1'b1;
+        end else begin
+          if (current.rst_state == RST_WAIT_LOW && !rst_ack_s) begin
+            next.rst_state = RST_REQ;
+            next.rst_req   = 1'b1;
+          end else if (current.rst_state == RST_REQ && rst_ack_s) begin
+            next.rst_state = RST_DROP;
+            next.rst_req   = 1'b0;
+          end
+          next.rst_count = increment(current.rst_count);
+        end
+        RST_DONE: if (!current.fatal) next.rst_state = RST_IDLE;
+        default:  ;
+      endcase
+
+      // error-out
+      next.asserted = (current.asserted || current.fatal) && !release_now;
+      start = next.asserted && !current.asserted;
+      next.min_count = start ? 24'd1 : increment(current.min_count);
+      next.release_pending = !release_now && !fatal_set &&
+          (current.release_pending || (release_cmd && current.asserted));
+      next.pin = !current.asserted && (!err_mode || current.phase);
+      if (release_now || current.asserted) begin
+        next.toggle_count = '0;
+        next.phase = 1'b1;
+      end else if (current.toggle_count >= half - 24'd1) begin
+        next.toggle_count = '0;
+        next.phase = !current.phase;
+      end else begin
+        next.toggle_count = current.toggle_count + 24'd1;
+      end
+      return next;
+    endfunction
+
+    // Both copies load this instead of updating, so the reset handshake keeps the first
+    // copy's state for one edge and its done and timeout pulses stay low.
+    function copy_t reload_copy(bit [2:0] state, bit [23:0] count, bit request);
+      copy_t next = '0;
+      next.rst_state = state;
+      next.rst_count = count;
+      next.rst_req = request;
+      next.fatal = 1'b1;
+      next.asserted = 1'b1;
+      next.min_count = 24'd1;
+      next.phase = 1'b1;
+      return next;
+    endfunction
+
+    // start of a rollback attempt
+    function void start_rollback(ref pair_t next, input bit ack);
+      next.recur = 1'b0;
+      next.handshake_count = 24'd1;
+      if (!ack) begin
+        next.state = PAIR_RB_REQ;
+        next.req   = 1'b1;
+      end else begin
+        next.state = PAIR_RB_WAIT;
+        next.req   = 1'b0;
+      end
+    endfunction
+
+    // every pair sequencer at one edge, lower index first for the spares
+    function void update_pairs();
+      pair_t next;
+      int isolated_before = 0;
+      int isolated_now = 0;
+      bit fail;
+      bit permanent;
+      bit done_any = 1'b0;
+      bit isolated_any = 1'b0;
+
+      for (int p = 0; p < pair_count; p++) if (pairs[p].state == PAIR_ISOLATED) isolated_before++;
+
+      for (int p = 0; p < pair_count; p++) begin
+        next = pairs[p];
+        fail = 1'b0;
+        permanent = 1'b0;
+        case (pairs[p].state)
+          PAIR_ACTIVE:
+          if (rec_occ[p]) begin
+            next.attempt = 3'd1;
+            start_rollback(next, rb_ack_s[p]);
+          end
+          PAIR_RB_WAIT, PAIR_RB_REQ, PAIR_RB_DROP:
+          if (pairs[p].state == PAIR_RB_DROP && !rb_ack_s[p]) begin
+            if (pairs[p].recur || rec_occ[p]) begin
+              fail = 1'b1;
+            end else begin
+              next.state = PAIR_OBSERVE;
+              next.window_count = 24'd1;
+            end
+          end else if (pairs[p].handshake_count >= rb_timeout) begin
+            permanent = 1'b1;
+            next.req  = 1'b0;
+          end else begin
+            if (pairs[p].state == PAIR_RB_WAIT && !rb_ack_s[p]) begin
+              next.state = PAIR_RB_REQ;
+              next.req   = 1'b1;
+            end else if (pairs[p].state == PAIR_RB_REQ && rb_ack_s[p]) begin
+              next.state = PAIR_RB_DROP;
+              next.req   = 1'b0;
+            end
+            next.recur = pairs[p].recur || rec_occ[p];
+            next.handshake_count = increment(pairs[p].handshake_count);
+          end
+          PAIR_OBSERVE:
+          if (rec_occ[p]) begin
+            fail = 1'b1;
+          end else if (pairs[p].window_count >= rb_window) begin
+            if (rec_level[p]) begin
+              fail = 1'b1;
+            end else begin
+              next.state = PAIR_ACTIVE;
+              next.attempt = '0;
+              done_any = 1'b1;
+            end
+          end else begin
+            next.window_count = increment(pairs[p].window_count);
+          end
+          default: ;
+        endcase
+
+        if (fail) begin
+          if (pairs[p].attempt < rb_limit) begin
+            next.attempt = pairs[p].attempt + 3'd1;
+            start_rollback(next, rb_ack_s[p]);
+          end else begin
+            permanent = 1'b1;
+          end
+        end
+
+        // attempt reads 0 outside an episode, isolated and failed pairs included
+        if (permanent) begin
+          next.req = 1'b0;
+          next.attempt = '0;
+          if (isolated_before + isolated_now < int'(rb_spares)) begin
+            next.state = PAIR_ISOLATED;
+            isolated_now++;
+            isolated_any = 1'b1;
+          end else begin
+            next.state = PAIR_FAILED;
+          end
+        end
+        pairs[p] = next;
+      end
+
+      rb_done_pulse  = done_any;
+      isolated_pulse = isolated_any;
+    endfunction
+
+    // prdata and pslverr are driven 0 outside a response cycle
+    function void drive_outputs(bit ready, bit [31:0] rdata, bit error, bit response);
+      pready = ready;
+      prdata = rdata;
+      pslverr = error;
+      read_response = response;
+      err_out_n = copies[0].pin & copies[1].pin;
+      rst_req = copies[0].rst_req;
+      for (int p = 0; p < MAX_PAIRS; p++) begin
+        rb_req[p] = (p < pair_count) && pairs[p].req;
+        pair_isolate[p] = (p < pair_count) && pairs[p].state == PAIR_ISOLATED;
+      end
+    endfunction
+
+    // add an internal-fault rising edge to the vector of this cycle
+    function void log_internal(int bit_index);
+      if (vector == null) vector = new(stamp(now - 3));
+      vector.add(fault_count + bit_index, {1'b0, SEV_FATAL});
+      occurrences_total++;
+    endfunction
+
+    // detector bit_index set at the last edge, live for live_cycles cycles.
+    // Bit 0 is the mm flop itself, so it always brings the reload as well.
+    function void internal_detect(int bit_index, int unsigned live_cycles = 1);
+      if (bit_index < 0 || bit_index >= NUM_INTERNAL || now < 0) return;
+      if (bit_index == INT_MISMATCH) begin
+        mismatch_detect();
+        return;
+      end
+      if (!detect[bit_index] && !detect_before[bit_index]) log_internal(bit_index);
+      detect[bit_index] = 1'b1;
+      if (live_cycles > 1 && forced_cycles[bit_index] < live_cycles - 1)
+        forced_cycles[bit_index] = live_cycles - 1;
+    endfunction
+
+    // detector bit_index set at the last edge and live until the word at addr is rewritten
+    function void internal_detect_word(int bit_index, bit [11:0] addr);
+      internal_detect(bit_index);
+      if (bit_index == INT_MISMATCH || bit_index >= NUM_INTERNAL || now < 0) return;
+      forced_word_bit.push_back(bit_index);
+      forced_word_addr.push_back(addr);
+    endfunction
+
+    // mm set at the last edge: the detector rules and the reload on the next edge
+    function void mismatch_detect();
+      if (now < 0 || mismatch) return;
+      if (!detect_before[INT_MISMATCH]) log_internal(INT_MISMATCH);
+      mismatch = 1'b1;
+      detect[INT_MISMATCH] = 1'b1;
+    endfunction
+
+    // occurrences seen but neither written nor counted yet, for the conservation check
+    function int unsigned pending_occurrences();
+      int unsigned total = 0;
+      foreach (queue[q]) total += queue[q].size();
+      if (vector != null) total += vector.size();
+      return total;
+    endfunction
+
+    // log contents, oldest first
+    function int log_count();
+      return fifo.size();
+    endfunction
+
+    function entry_t log_entry(int position);
+      return fifo[position];
+    endfunction
+
+    // state in the current cycle
+    function bit internal_reset();
+      return !reset_sync2;
+    endfunction
+
+    function bit fatal_state();
+      return copies[0].fatal;
+    endfunction
+
+    function bit asserted_state();
+      return copies[0].asserted;
+    endfunction
+
+    function bit [2:0] pair_state(bit [2:0] index);
+      return pairs[index].state;
+    endfunction
+
+    function bit status_bit(bit [8:0] index);
+      return status[index];
+    endfunction
+
+    function bit level_bit(bit [8:0] index);
+      return level[index];
+    endfunction
+
+    // one rising edge of clk, pprot[2:1] has no effect on the block
+    /* verilator lint_off UNUSEDSIGNAL */
+    function void step(bit rst_n, bit [511:0] fault, bit psel, bit penable, bit pwrite,
+                       bit [11:0] paddr, bit [31:0] pwdata, bit [3:0] pstrb, bit [2:0] pprot,
+                       bit [7:0] rb_ack, bit rst_ack, bit err_ack);
+      /* verilator lint_on UNUSEDSIGNAL */
+      bit busy = 1'b0;
+      bit busy_write = 1'b0;
+      bit written = 1'b0;
+      bit violation_now = 1'b0;
+      bit [11:0] waddr = '0;
+      bit [31:0] wdata = '0;
+      bit ack_cmd;
+      bit release_cmd;
+      bit pop_cmd;
+      bit first_clear;
+      bit overflow_clear;
+      bit test_mismatch;
+      bit [8:0] event_clear = '0;
+      bit [NUM_INTERNAL-1:0] intfault_clear = '0;
+      bit [MAX_FAULTS-1:0] status_clear = '0;
+      bit [NUM_PROFILES-1:0] profile_written = '0;
+      bit next_ready = 1'b0;
+      bit next_error = 1'b0;
+      bit next_response = 1'b0;
+      bit [31:0] next_rdata = '0;
+      bit start_read = 1'b0;
+
+      bit [MAX_FAULTS-1:0] level_next;
+      bit [MAX_FAULTS-1:0] valid_occ;
+      bit [MAX_FAULTS-1:0] held;
+      bit fatal_req_next;
+      bit int_occ_next;
+      bit [MAX_PAIRS-1:0] rec_occ_next;
+      bit [MAX_PAIRS-1:0] rec_level_next;
+      jf_ref_vector vector_next;
+      bit [3:0] profile_threshold;
+      bit esc_now;
+      bit escalate;
+      bit [1:0] effective;
+      bit profile_tick;
+
+      copy_t copies_next[2];
+      bit start_any = 1'b0;
+      bit release_any = 1'b0;
+      bit copy_start;
+      bit copy_release;
+      bit spare_out;
+      bit internal;
+      bit mismatch_next;
+      bit [NUM_INTERNAL-1:0] detect_next;
+      bit cfg_bad;
+
+      int fifo_before;
+      int queue_before;
+      int unsigned counted = 0;
+      int unsigned added;
+      bit [32:0] overflow_sum;
+      bit [8:0] event_set;
+      bit irq_next;
+      bit rb_done_before;
+      bit isolated_before;
+      entry_t entry;
+
+      if (!rst_n) begin
+        async_reset();
+        return;
+      end
+
+      // reset synchronizer holds the block until edge 0
+      if (!reset_sync2) begin
+        reset_sync2 = reset_sync1;
+        reset_sync1 = 1'b1;
+        return;
+      end
+      now++;
+      edge_count = 64'(now);
+
+      // apb completion, response and new setup
+      if (write_pending) begin
+        busy = 1'b1;
+        busy_write = 1'b1;
+        write_pending = 1'b0;
+        if (!psel || !penable) apb_protocol_errors++;
+        violation_now = write_violation;
+        if (write_ok) begin
+          written = 1'b1;
+          waddr   = transfer_addr;
+          wdata   = transfer_data;
+        end
+      end
+      if (read_stage == 2) begin
+        busy = 1'b1;
+        read_stage = 0;
+        if (!psel || !penable) apb_protocol_errors++;
+      end else if (read_stage == 1) begin
+        busy = 1'b1;
+        read_stage = 2;
+        if (!psel || !penable) apb_protocol_errors++;
+        next_ready = 1'b1;
+        next_rdata = read_value;
+        next_error = read_error;
+        next_response = 1'b1;
+      end
+      if (!busy && psel) begin
+        if (penable) apb_protocol_errors++;
+        transfer_addr = paddr;
+        transfer_data = pwdata;
+        if (pwrite) begin
+          check_write(paddr, pwdata[23:0], pstrb, pprot[0], write_ok, write_violation);
+          write_pending = 1'b1;
+          next_ready = 1'b1;
+          next_error = !write_ok;
+        end else begin
+          read_error = !is_mapped(paddr);
+          read_stage = 1;
+          start_read = 1'b1;
+        end
+      end
+
+      // command pulses of the completing write
+      ack_cmd = written && waddr == ADDR_ALARM_ACK;
+      release_cmd = written && waddr == ADDR_ERR_RELEASE;
+      pop_cmd = written && waddr == ADDR_LOG_POP;
+      first_clear = written && waddr == ADDR_FF_INFO;
+      overflow_clear = written && waddr == ADDR_LOG_OVERFLOW;
+      test_mismatch = written && waddr == ADDR_TEST && wdata[0];
+      if (written && waddr == ADDR_EVENTS) event_clear = wdata[8:0];
+      if (written && waddr == ADDR_INTFAULT) intfault_clear = wdata[NUM_INTERNAL-1:0];
+      if (written && in_array(waddr, ADDR_STATUS0, fault_words))
+        status_clear[32*((int'(waddr)-int'(ADDR_STATUS0))/4)+:32] = wdata;
+      status_clear &= fault_mask;
+      if (written && in_array(waddr, ADDR_ESC_PROF0, NUM_PROFILES))
+        profile_written[(int'(waddr)-int'(ADDR_ESC_PROF0))/4] = 1'b1;
+
+      // key sequence on every completed write, accepted or rejected
+      if (busy_write) begin
+        if (written && waddr == ADDR_KEY && wdata == KEY_FIRST) begin
+          key_armed = 1'b1;
+        end else if (written && waddr == ADDR_KEY && wdata == KEY_SECOND && key_armed) begin
+          key_armed = 1'b0;
+          lock = 1'b0;
+        end else begin
+          key_armed = 1'b0;
+        end
+      end
+
+      // filters
+      level_next = level;
+      for (int i = 0; i < fault_count; i++) begin
+        if (sync2[i] == level[i]) begin
+          filter_count[i] = '0;
+        end else if (filter_count[i] >= filter_length[i]) begin
+          level_next[i]   = sync2[i];
+          filter_count[i] = '0;
+        end else begin
+          filter_count[i] = filter_count[i] + 4'd1;
+        end
+      end
+
+      // classification at E3 from the cycle before
+      valid_occ = occ & enabled;
+      held = level_mode & gated & enabled;
+      fatal_req_next = 1'b0;
+      int_occ_next = 1'b0;
+      rec_occ_next = '0;
+      rec_level_next = '0;
+      vector_next = null;
+      for (int i = 0; i < fault_count; i++) begin
+        profile_tick = tick[profile[i]];
+        if (!(valid_occ[i] || held[i] || esc[i] || (profile_tick && bucket[i] != 0))) continue;
+        profile_threshold = threshold[profile[i]];
+        esc_now = valid_occ[i] && (sev[i] == SEV_INTERRUPT || sev[i] == SEV_RECOVERABLE) &&
+            profile_threshold != 0 && bucket[i] >= profile_threshold;
+        escalate = valid_occ[i] ? esc_now : esc[i];
+        effective = raise(sev[i], escalate);
+        if ((valid_occ[i] || held[i]) && effective == SEV_FATAL) fatal_req_next = 1'b1;
+        if (valid_occ[i] && effective == SEV_INTERRUPT) int_occ_next = 1'b1;
+        if (valid_occ[i] && effective == SEV_RECOVERABLE) rec_occ_next[pair[i]] = 1'b1;
+        if (held[i] && effective == SEV_RECOVERABLE) rec_level_next[pair[i]] = 1'b1;
+        if (valid_occ[i]) begin
+          if (vector_next == null) vector_next = new(stamp(now - 3));
+          vector_next.index.push_back(i);
+          vector_next.code.push_back({esc_now, effective});
+        end
+        esc[i] = valid_occ[i] ? esc_now : (held[i] ? esc[i] : 1'b0);
+        if (valid_occ[i] && !profile_tick) begin
+          if (bucket[i] != 4'hF) bucket[i] = bucket[i] + 4'd1;
+        end else if (profile_tick && !valid_occ[i] && bucket[i] != 0) begin
+          bucket[i] = bucket[i] - 4'd1;
+        end
+      end
+
+      // leak ticks
+      for (int k = 0; k < NUM_PROFILES; k++) begin
+        if (leak_period[k] == 0 || profile_written[k]) begin
+          leak_count[k] = '0;
+          tick[k] = 1'b0;
+        end else if (leak_count[k] >= leak_period[k] - 24'd1) begin
+          leak_count[k] = '0;
+          tick[k] = 1'b1;
+        end else begin
+          leak_count[k] = leak_count[k] + 24'd1;
+          tick[k] = 1'b0;
+        end
+      end
+
+      // self-checking core
+      spare_out = nospare();
+      internal  = |detect;
+      for (int c = 0; c < 2; c++) begin
+        if (mismatch) begin
+          copies_next[c] = reload_copy(copies[0].rst_state, copies[0].rst_count, copies[0].rst_req);
+          copy_start = !copies[c].asserted;
+          copy_release = 1'b0;
+        end else begin
+          copies_next[c] = update_copy(copies[c], spare_out, internal, ack_cmd, release_cmd,
+                                       copy_start, copy_release);
+        end
+        start_any |= copy_start;
+        release_any |= copy_release;
+      end
+      // the test flip lands on top of the second copy's normal update
+      if (test_mismatch) copies_next[1].pending = !copies_next[1].pending;
+      mismatch_next = !mismatch && (copies[0] != copies[1]);
+
+      // voted acknowledge flag
+      seen = (start_any || release_any) ? 1'b0 : (seen || (err_ack_s && !ack_previous));
+      ack_previous = err_ack_s;
+
+      // internal-fault detectors
+      cfg_bad = ctrl_parity_flipped;
+      for (int w = 0; w < forced_word_bit.size(); w++)
+      if (forced_word_bit[w] == INT_CFG_PARITY) cfg_bad = 1'b1;
+      detect_next = '0;
+      detect_next[INT_MISMATCH] = mismatch_next;
+      detect_next[INT_CFG_PARITY] = cfg_bad;
+      for (int b = 1; b < NUM_INTERNAL; b++) begin
+        if (forced_cycles[b] > 0) begin
+          detect_next[b] = 1'b1;
+          forced_cycles[b]--;
+        end
+        for (int w = 0; w < forced_word_bit.size(); w++)
+        if (forced_word_bit[w] == b) detect_next[b] = 1'b1;
+      end
+      intfault = detect | (intfault & ~intfault_clear);
+
+      // rollback sequencers
+      rb_done_before = rb_done_pulse;
+      isolated_before = isolated_pulse;
+      update_pairs();
+
+      // first-fault capture from the vector of the cycle before
+      if ((!first_valid || first_clear) && vector != null) begin
+        first_valid = 1'b1;
+        first_entry.index = 10'(vector.index[0]);
+        first_entry.sev = vector.code[0][1:0];
+        first_entry.esc = vector.code[0][2];
+        first_entry.ts = vector.ts;
+      end else if (first_clear) begin
+        first_valid = 1'b0;
+        first_entry = '0;
+      end
+
+      // log drain, arrival and pop, fullness judged before the edge
+      fifo_before  = fifo.size();
+      queue_before = queue.size();
+      if (queue_before > 0) begin
+        if (fifo_before >= depth) begin
+          counted += queue[0].size();
+          void'(queue.pop_front());
+        end else begin
+          entry.index = 10'(queue[0].index[0]);
+          entry.sev = queue[0].code[0][1:0];
+          entry.esc = queue[0].code[0][2];
+          entry.ts = queue[0].ts;
+          fifo.push_back(entry);
+          entries_written++;
+          void'(queue[0].index.pop_front());
+          void'(queue[0].code.pop_front());
+          if (queue[0].size() == 0) void'(queue.pop_front());
+        end
+      end
+      if (vector != null) begin
+        if (queue_before < QUEUE_DEPTH) queue.push_back(vector);
+        else counted += vector.size();
+      end
+      if (pop_cmd && fifo_before > 0) void'(fifo.pop_front());
+      overflow_total += 64'(counted);
+
+      // overflow count through a three-stage pipeline
+      added = overflow_pipe[2];
+      overflow_pipe[2] = overflow_pipe[1];
+      overflow_pipe[1] = overflow_pipe[0];
+      overflow_pipe[0] = counted;
+      overflow_sum = {1'b0, (overflow_clear ? 32'd0 : overflow_count)} + 33'(added);
+
+      // events and interrupt
+      event_set = '0;
+      event_set[EV_INTERRUPT] = int_occ;
+      event_set[EV_RB_DONE] = rb_done_before;
+      event_set[EV_PAIR_ISOLATED] = isolated_before;
+      event_set[EV_LOG_NOT_EMPTY] = fifo_before > 0;
+      event_set[EV_LOG_OVERFLOW] = overflow_added;
+      event_set[EV_LOCK_VIOLATION] = violation_now;
+      event_set[EV_RST_DONE] = copies[0].rst_done;
+      event_set[EV_RST_TIMEOUT] = copies[0].rst_timeout;
+      event_set[EV_INTERNAL] = |detect;
+      irq_next = |(events & event_enable);
+      events = event_set | (events & ~event_clear);
+      irq = irq_next;
+      overflow_added = added != 0;
+      overflow_count = overflow_sum[32] ? 32'hFFFF_FFFF : overflow_sum[31:0];
+
+      // commit the input stage
+      status = (enabled & (occ | (level_mode & gated))) | (status & ~status_clear);
+      occ = level_next & enabled & ~gated;
+      gated = level_next & enabled;
+      level = level_next;
+      sync2 = sync1;
+      sync1 = (fault & fault_mask) | inject;
+      rb_ack_s = rb_ack_sync1;
+      rb_ack_sync1 = rb_ack;
+      rst_ack_s = rst_ack_sync1;
+      rst_ack_sync1 = rst_ack;
+      err_ack_s = err_ack_sync1;
+      err_ack_sync1 = err_ack;
+      fatal_req = fatal_req_next;
+      int_occ = int_occ_next;
+      rec_occ = rec_occ_next;
+      rec_level = rec_level_next;
+
+      // commit the core and detectors
+      copies = copies_next;
+      mismatch = mismatch_next;
+      detect_before = detect;
+      detect = detect_next;
+
+      // occurrence vector of this cycle
+      vector = vector_next;
+      if (vector != null) occurrences_total += vector.size();
+      for (int b = 0; b < NUM_INTERNAL; b++) if (detect[b] && !detect_before[b]) log_internal(b);
+
+      // configuration written at this edge
+      if (written) apply_write(waddr, wdata);
+
+      // read value of the register state after the setup edge
+      if (start_read) read_value = read_error ? 32'd0 : peek(transfer_addr);
+      drive_outputs(next_ready, next_rdata, next_error, next_response);
+    endfunction
+
+  endclass
+  /* verilator lint_on DECLFILENAME */
+
+endpackage

@@ -1,0 +1,447 @@
+package jf_tests_pkg;
+
+  import jf_tb_pkg::*;
+  import jf_ref_pkg::jf_ref_model;
+
+  class jf_tests;
+
+    virtual jf_tb_if vif;
+    jf_apb_host host;
+    jf_ref_model model;
+
+    // build parameters
+    int NUM_FAULTS;
+    int NUM_PAIRS;
+    int LOG_DEPTH;
+    int STATUS_WORDS;
+    int INT_BASE;
+
+    string test_name = "";
+    int unsigned seed = 1;
+    bit finished = 0;
+    string measures[$];
+
+    typedef struct {
+      int index;
+      int sev;
+      bit esc;
+      longint ts;
+    } entry_t;
+
+    entry_t log_seen[$];
+    bit traffic_on = 0;
+    int unsigned traffic_ops = 0;
+
+    // basic timing
+    task tick(int n = 1);
+      repeat (n) @(negedge vif.clk);
+    endtask
+
+    // returns in the active region of edge e, before the block updates
+    task at_edge(longint e);
+      if (vif.clk && edge_num + 1 == e) return;
+      if (edge_num + 1 > e) begin
+        tb_error($sformatf("testbench: edge %0d already passed", e));
+        return;
+      end
+      forever begin
+        @(posedge vif.clk);
+        if (edge_num + 1 >= e) break;
+      end
+    endtask
+
+    // returns at the falling edge before edge e, so a value driven now is first sampled at e
+    task before_edge(longint e);
+      at_edge(e - 1);
+      @(negedge vif.clk);
+    endtask
+
+    function longint next_edge();
+      return edge_num + 1;
+    endfunction
+
+    // fault lines, driven at a falling edge
+    function void line(int i, bit value);
+      vif.stim_fault[i] = value;
+    endfunction
+
+    task pulse(int i, int width = 1);
+      if (vif.clk) @(negedge vif.clk);
+      line(i, 1);
+      tick(width);
+      line(i, 0);
+    endtask
+
+    function void lines_all(bit value);
+      for (int i = 0; i < NUM_FAULTS; i++) vif.stim_fault[i] = value;
+    endfunction
+
+    // register access
+    task wr(logic [11:0] addr, logic [31:0] data);
+      host.write(addr, data, 0);
+    endtask
+
+    task wr_rej(logic [11:0] addr, logic [31:0] data);
+      host.write(addr, data, 1);
+    endtask
+
+    task rd(logic [11:0] addr, output logic [31:0] data);
+      host.read(addr, data, 0);
+    endtask
+
+    task rd_check(logic [11:0] addr, logic [31:0] expected, logic [31:0] mask = 32'hFFFF_FFFF);
+      host.read_check(addr, expected, mask);
+    endtask
+
+    function longint last_done();
+      return host.last_done_edge;
+    endfunction
+
+    task host_gaps(int unsigned lo, int unsigned hi);
+      host.set_gaps(lo, hi);
+    endtask
+
+    // a write that completes at edge w
+    task write_at(longint w, logic [11:0] addr, logic [31:0] data, bit expect_err = 0);
+      int unsigned lo, hi;
+      lo = host.gap_min;
+      hi = host.gap_max;
+      host_gaps(0, 0);
+      if (vif.clk || edge_num != w - 2) at_edge(w - 2);
+      host.write(addr, data, expect_err);
+      host_gaps(lo, hi);
+      if (last_done() != w)
+        tb_error($sformatf("testbench: write meant for edge %0d completed at %0d", w, last_done()));
+    endtask
+
+    task set_policy(int i, bit [1:0] sev, int pair = 0, int profile = 0, int filter = 0,
+                    bit level = 0);
+      wr(REG_POLICY0 + 12'(4 * i), policy_word(sev, pair, profile, filter, level));
+    endtask
+
+    task set_all_policies(bit [1:0] sev, int filter = 0, bit level = 0);
+      for (int i = 0; i < NUM_FAULTS; i++) set_policy(i, sev, i % NUM_PAIRS, 0, filter, level);
+    endtask
+
+    task unlock();
+      wr(REG_KEY, KEY_FIRST);
+      wr(REG_KEY, KEY_SECOND);
+    endtask
+
+    task clear_events();
+      wr(REG_EVENTS, 32'h1FF);
+    endtask
+
+    task clear_status();
+      for (int k = 0; k < STATUS_WORDS; k++) wr(REG_STATUS0 + 12'(4 * k), 32'hFFFF_FFFF);
+    endtask
+
+    task read_state(output logic [31:0] state);
+      rd(REG_STATE, state);
+    endtask
+
+    function int pair_state_of(logic [31:0] word, int p);
+      return int'(word[4*p+:3]);
+    endfunction
+
+    // pin
+    task wait_pin(bit level, int max_cycles, string what);
+      for (int n = 0; n < max_cycles; n++) begin
+        if (vif.err_out_n == level) return;
+        tick();
+      end
+      if (vif.err_out_n != level)
+        tb_error($sformatf("%s: pin not %0d after %0d cycles", what, level, max_cycles));
+    endtask
+
+    task expect_pin_stays(bit level, int cycles, string what);
+      for (int n = 0; n < cycles; n++) begin
+        if (vif.err_out_n != level) begin
+          tb_error($sformatf("%s: pin left %0d after %0d cycles", what, level, n));
+          return;
+        end
+        tick();
+      end
+    endtask
+
+    task release_pin(string what, int max_cycles = 300);
+      wr(REG_ERR_RELEASE, 0);
+      wait_pin(1, max_cycles, what);
+    endtask
+
+    // reset and start-up
+    task reset_block(int low_cycles = 4);
+      @(negedge vif.clk);
+      vif.tb_rst_n = 0;
+      tick(low_cycles);
+      vif.tb_rst_n = 1;
+      at_edge(0);
+      @(negedge vif.clk);
+    endtask
+
+    task bring_up(bit do_release = 1);
+      reset_block(4);
+      if (do_release) release_pin("release after reset");
+    endtask
+
+    // event log
+    // an entry read across a reset is dropped without a pop
+    task pop_entry(output bit valid, output entry_t entry);
+      logic [31:0] head, low, high;
+      int unsigned resets;
+      resets = reset_count;
+      rd(REG_LOG_HEAD, head);
+      valid = head[ENTRY_VALID_BIT];
+      entry.index = int'(head[ENTRY_INDEX_LSB+:INDEX_W]);
+      entry.sev = int'(head[ENTRY_SEV_LSB+:SEV_W]);
+      entry.esc = head[ENTRY_ESC_BIT];
+      entry.ts = 0;
+      if (reset_count != resets) begin
+        valid = 0;
+        return;
+      end
+      if (!valid) begin
+        if (head != 0) tb_error($sformatf("LOG_HEAD 0x%08h without valid bit", head));
+        return;
+      end
+      rd(REG_LOG_HEAD_TS_LO, low);
+      if (reset_count == resets) rd(REG_LOG_HEAD_TS_HI, high);
+      if (reset_count == resets) wr(REG_LOG_POP, 0);
+      if (reset_count != resets) begin
+        valid = 0;
+        return;
+      end
+      entry.ts = longint'({high, low});
+      log_seen.push_back(entry);
+      log_popped++;
+    endtask
+
+    task drain_log();
+      bit valid;
+      entry_t entry;
+      do pop_entry(valid, entry); while (valid);
+    endtask
+
+    // entries in timestamp order, rising index within one timestamp
+    function void check_log_order();
+      for (int k = 1; k < log_seen.size(); k++) begin
+        if (log_seen[k].ts < log_seen[k-1].ts ||
+          (log_seen[k].ts == log_seen[k-1].ts && log_seen[k].index <= log_seen[k-1].index))
+          tb_error($sformatf(
+                   "log order: entry %0d (index %0d ts %0d) after entry (index %0d ts %0d)",
+                   k,
+                   log_seen[k].index,
+                   log_seen[k].ts,
+                   log_seen[k-1].index,
+                   log_seen[k-1].ts
+                   ));
+      end
+    endfunction
+
+    function int find_entry(int index, longint ts);
+      foreach (log_seen[k]) if (log_seen[k].index == index && log_seen[k].ts == ts) return k;
+      return -1;
+    endfunction
+
+    task expect_entry(int index, longint ts, int sev, bit esc, string what);
+      int k;
+      k = find_entry(index, ts);
+      if (k < 0) tb_error($sformatf("%s: no log entry for fault %0d at %0d", what, index, ts));
+      else begin
+        if (log_seen[k].sev != sev)
+          tb_error($sformatf(
+                   "%s: fault %0d logged with severity %0d, expected %0d",
+                   what,
+                   index,
+                   log_seen[k].sev,
+                   sev
+                   ));
+        if (log_seen[k].esc != esc)
+          tb_error($sformatf(
+                   "%s: fault %0d logged with escalated %0d, expected %0d",
+                   what,
+                   index,
+                   log_seen[k].esc,
+                   esc
+                   ));
+      end
+    endtask
+
+    task read_overflow(output logic [31:0] count);
+      rd(REG_LOG_OVERFLOW, count);
+    endtask
+
+    // every occurrence is logged or counted, and the block agrees with the model
+    task audit_log(longint expected = -1, int settle = -1);
+      logic [31:0] overflow;
+      longint unsigned occurrences, entries, counted;
+      tick(settle >= 0 ? settle : 2 * NUM_FAULTS + 64);
+      drain_log();
+      read_overflow(overflow);
+      occurrences = model.occurrences_total - snap_occ;
+      entries = model.entries_written - snap_entries;
+      counted = model.overflow_total - snap_overflow;
+      check_eq("log audit: entries read back vs model entries written", entries, log_popped);
+      if (!overflow_cleared)
+        check_eq("log audit: LOG_OVERFLOW vs model overflow", counted,
+                 log_overflow_read + overflow);
+      check_eq("log audit: model occurrences vs logged plus overflow", occurrences,
+               entries + counted);
+      if (expected >= 0) begin
+        check_eq("log audit: occurrences made by the stimulus vs model", expected, occurrences);
+        if (!overflow_cleared)
+          check_eq("log audit: occurrences made by the stimulus vs read back", expected,
+                   log_popped + log_overflow_read + overflow);
+      end
+      measures.push_back($sformatf(
+                         "log audit: %0d occurrences, %0d read from the log, %0d counted in LOG_OVERFLOW",
+                         occurrences,
+                         log_popped,
+                         log_overflow_read + overflow
+                         ));
+    endtask
+
+    // harmless back-to-back traffic beside a test
+    task traffic();
+      logic [31:0] data;
+      int unsigned pick;
+      while (traffic_on) begin
+        pick = $urandom_range(7, 0);
+        case (pick)
+          0: rd(REG_STATE, data);
+          1: rd(REG_STATUS0 + 12'(4 * $urandom_range(STATUS_WORDS - 1, 0)), data);
+          2: rd(REG_LEVEL0, data);
+          3: rd(REG_EVENTS, data);
+          4: wr(REG_EVENTS, 32'h1FF);
+          5: rd(REG_PAIR_STATE, data);
+          6: rd(REG_ID, data);
+          default: rd(REG_LOG_STATUS, data);
+        endcase
+        traffic_ops++;
+      end
+    endtask
+
+    task start_traffic();
+      traffic_on = 1;
+      fork
+        traffic();
+      join_none
+    endtask
+
+    task stop_traffic();
+      traffic_on = 0;
+      while (host.busy) tick();
+      tick(2);
+    endtask
+
+    function void measure(string text);
+      measures.push_back(text);
+    endfunction
+
+    task finish_test();
+      if (finished) return;
+      finished = 1;
+      measure($sformatf(
+              "pin releases checked by the monitor: %0d, monitor acknowledges: %0d",
+              pmic_releases,
+              pmic_acks
+              ));
+      foreach (measures[k]) $display("MEASURE %s: %s", test_name, measures[k]);
+      $display("%s: %0d cycles, %0d scoreboard compares, %0d APB transfers", test_name,
+               cycle_count, compares, host.transfers);
+      if (error_count == 0) begin
+        $display("PASS %s", test_name);
+        $finish;
+      end else begin
+        $display("FAIL %s (%0d errors)", test_name, error_count);
+        $fatal(1, "test failed");
+      end
+    endtask
+
+    function new(virtual jf_tb_if vif, jf_apb_host host, jf_ref_model model, int num_faults,
+                 int num_pairs, int log_depth);
+      this.vif = vif;
+      this.host = host;
+      this.model = model;
+      NUM_FAULTS = num_faults;
+      NUM_PAIRS = num_pairs;
+      LOG_DEPTH = log_depth;
+      STATUS_WORDS = (num_faults + 31) / 32;
+      INT_BASE = num_faults;
+    endfunction
+
+    `include "jf_tests_regs.svh"
+    `include "jf_tests_fault.svh"
+    `include "jf_tests_pin.svh"
+    `include "jf_tests_pair.svh"
+    `include "jf_tests_log.svh"
+    `include "jf_tests_random.svh"
+
+    task main();
+      if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
+      if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+      process::self().srandom(seed);
+      fork
+        forever begin
+          @(negedge vif.rst_n);
+          log_seen.delete();
+        end
+      join_none
+      #1;
+      $display("test %s seed %0d NUM_FAULTS %0d NUM_PAIRS %0d LOG_DEPTH %0d", test_name, seed,
+               NUM_FAULTS, NUM_PAIRS, LOG_DEPTH);
+      run_test(test_name);
+      finish_test();
+    endtask
+
+    task run_test(string name);
+      case (name)
+        "reset_values": test_reset_values();
+        "apb_rejects": test_apb_rejects();
+        "lock_key": test_lock_key();
+        "reset_mid_traffic": test_reset_mid_traffic();
+        "fatal_latency_l0": test_fatal_latency(0);
+        "fatal_latency_l15": test_fatal_latency(15);
+        "fatal_during_rollbacks": test_fatal_during_rollbacks();
+        "status_clear_collision": test_status_clear_collision();
+        "unmask_high_line": test_unmask_high_line();
+        "escalation_leak": test_escalation_leak();
+        "level_escalation_held": test_level_escalation_held();
+        "alarm_ack_expiry": test_alarm_ack_expiry();
+        "alarm_pending": test_alarm_pending();
+        "held_fatal_release": test_held_fatal_release();
+        "release_fatal_collision": test_release_fatal_collision();
+        "release_alarm_collision": test_release_alarm_collision();
+        "release_nospare_collision": test_release_nospare_collision();
+        "release_parity_error": test_release_parity_error();
+        "mismatch_selftest": test_mismatch_selftest();
+        "mismatch_reassert_ack": test_mismatch_reassert_ack();
+        "toggle_min_from_start": test_toggle_min_from_start();
+        "release_while_released": test_release_while_released();
+        "timers_min": test_timers_min();
+        "timers_max": test_timers_max();
+        "rst_handshake": test_rst_handshake();
+        "rst_ack_never": test_rst_ack_never();
+        "rst_ack_stuck_reset": test_rst_ack_stuck_reset();
+        "rollback_recurrence": test_rollback_recurrence();
+        "retry_limit_1": test_retry_limit(1);
+        "retry_limit_7": test_retry_limit(7);
+        "spares_0": test_spares(0);
+        "spares_max": test_spares(NUM_PAIRS - 1);
+        "two_pairs_permanent": test_two_pairs_permanent();
+        "rb_ack_never": test_rb_ack_never();
+        "rb_ack_stuck_reset": test_rb_ack_stuck_reset();
+        "level_recoverable_filter15": test_level_recoverable_filter15();
+        "log_all_lines": test_log_all_lines();
+        "log_bursts": test_log_bursts();
+        "log_queue_full_writes": test_log_queue_full_writes();
+        "random_mix_a": test_random_mix(0);
+        "random_mix_b": test_random_mix(1);
+        "random_mix_c": test_random_mix(2);
+        default: tb_error($sformatf("unknown test '%s'", name));
+      endcase
+    endtask
+
+  endclass
+
+endpackage
