@@ -1,0 +1,235 @@
+BUILD ?= build
+SEED ?= 1
+TEST_TIMEOUT ?= 900
+NPROC := $(shell nproc 2>/dev/null || echo 2)
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+VERIBLE_FORMAT ?= verible-verilog-format
+CC ?= cc
+
+SHELL := /bin/bash
+export TMPDIR ?= /tmp
+
+OUT := $(abspath $(BUILD))
+TOP := jf_fcu
+RTL_F ?= rtl/jf_fcu.f
+RTL_FILES := $(foreach file,$(filter-out +%,$(shell cat $(RTL_F) 2>/dev/null)),$(if $(filter /%,$(file)),$(file),$(dir $(RTL_F))$(file)))
+MACRO := fakeregfile_64x64
+MACRO_MODEL := dv/models/$(MACRO).v
+LINT_WAIVERS ?= $(wildcard rtl/lint/verilator.vlt)
+comma := ,
+
+# shipped builds
+CONFIGS := min default max
+PARAMS_min := NUM_FAULTS=16 NUM_PAIRS=1 LOG_DEPTH=8
+PARAMS_default := NUM_FAULTS=256 NUM_PAIRS=8 LOG_DEPTH=32
+PARAMS_max := NUM_FAULTS=512 NUM_PAIRS=8 LOG_DEPTH=64
+gparams = $(addprefix -G,$(PARAMS_$(1)))
+
+.PHONY: all ci lint elab test coverage formal mutants synth pnr format-check clean
+
+all: ci
+
+ci: lint elab test
+
+# lint
+
+LINT_TARGETS := $(addprefix lint-,$(CONFIGS))
+.PHONY: $(LINT_TARGETS)
+
+lint: $(LINT_TARGETS)
+
+$(LINT_TARGETS): lint-%:
+	$(VERILATOR) --lint-only -Wall --default-language 1364-2005 --top-module $(TOP) $(LINT_WAIVERS) \
+		-F $(RTL_F) $(MACRO_MODEL) $(call gparams,$*)
+	$(SLANG) -q -Wextra -Werror --std 1364-2005 --top $(TOP) -F $(RTL_F) $(MACRO_MODEL) $(call gparams,$*)
+	@echo "lint $*: clean"
+
+# elaboration
+
+ELAB_TARGETS := $(addprefix elab-,$(CONFIGS))
+.PHONY: $(ELAB_TARGETS)
+
+elab: $(ELAB_TARGETS)
+
+$(ELAB_TARGETS): elab-%:
+	@mkdir -p $(OUT)/elab
+	@$(YOSYS) -q -l $(OUT)/elab/$*.log \
+		-p 'read_slang --top $(TOP) -F $(RTL_F) $(MACRO_MODEL) --blackboxed-module $(MACRO) $(call gparams,$*); script syn/elab.ys' \
+		|| { grep -E '^(Warning|ERROR)' $(OUT)/elab/$*.log | head -40; echo "elab $*: FAILED, see $(OUT)/elab/$*.log"; exit 1; }
+	@echo "elab $*: no latch, combinational loop, undriven or multiply driven net"
+
+# simulation
+
+# Warnings stay visible in build.log but do not stop a build, because lint
+# already fails on any warning in the RTL.
+VERILATOR_SIM := $(VERILATOR) --binary --timing --assert -j 0 -Wno-fatal \
+	--x-assign unique --x-initial unique \
+	-MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2"
+SIM_ARGS := +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2
+TB_TOP := jf_tb_top
+SIM_SOURCES := $(shell find rtl dv sw -type f ! -name '*.list' 2>/dev/null)
+
+TESTS_LIST := dv/tests/tests.list
+KNOWN_FAILURES := dv/tests/known_failures.list
+RESULTS := $(OUT)/results
+
+# one result per test and build, from "<name> <configs>" lines
+TOP_RESULTS := $(shell awk '!/^[ \t]*(\#|$$)/ { n = split($$2, c, ","); \
+	for (i = 1; i <= n; i++) print "$(RESULTS)/top/" c[i] "/" $$1 ".res" }' $(TESTS_LIST) 2>/dev/null)
+
+# unit testbenches and the builds they run on
+UNITS := rollback log
+UNIT_TOP_rollback := jf_rollback_tb
+UNIT_CONFIGS_rollback := min default
+UNIT_PARAMS_rollback_min := NUM_PAIRS=1
+UNIT_PARAMS_rollback_default := NUM_PAIRS=8
+UNIT_TOP_log := jf_log_tb
+UNIT_CONFIGS_log := min default max
+UNIT_PARAMS_log_min := NUM_FAULTS=16 LOG_DEPTH=8
+UNIT_PARAMS_log_default := NUM_FAULTS=256 LOG_DEPTH=32
+UNIT_PARAMS_log_max := NUM_FAULTS=512 LOG_DEPTH=64
+UNIT_RESULTS := $(foreach unit,$(UNITS),$(foreach config,$(UNIT_CONFIGS_$(unit)),$(RESULTS)/unit/$(config)/$(unit).res))
+
+HEADER_RESULT := $(RESULTS)/sw/default/regmap_header.res
+
+ALL_RESULTS := $(TOP_RESULTS) $(UNIT_RESULTS) $(HEADER_RESULT)
+
+# Turn a command's outcome into one result line. A known failure is run as
+# usual and reported as XFAIL, and one that passes is reported as XPASS.
+# $(1) name, $(2) build, $(3) result file, $(4) shell condition for a pass, $(5) log
+define judge
+mkdir -p $(dir $(3)); \
+	if $(4); then outcome=PASS; else outcome=FAIL; fi; \
+	known=$$(awk -v n='$(1)' -v c='$(2)' '$$1 == n && $$2 == c { $$1 = ""; $$2 = ""; sub(/^ +/, ""); print "known " $$0; exit }' \
+		$(KNOWN_FAILURES) 2>/dev/null); \
+	if [ -n "$$known" ]; then \
+		reason="$${known#known }"; \
+		if [ $$outcome = PASS ]; then line="XPASS $(1) $(2): $$reason"; else line="XFAIL $(1) $(2): $$reason ($(5))"; fi; \
+	elif [ $$outcome = PASS ]; then line="PASS $(1) $(2)"; \
+	else line="FAIL $(1) $(2) ($(5))"; fi; \
+	echo "$$line" > $(3); echo "$$line"
+endef
+
+# Every expected result is counted, so a run that left none counts as failed,
+# and a known failure that matches no run fails the target.
+test:
+	@rm -rf $(RESULTS)
+	@$(MAKE) --no-print-directory -k $(if $(filter -j%,$(MAKEFLAGS)),,-j$(NPROC)) test-runs || true
+	@mkdir -p $(RESULTS); \
+	for result in $(ALL_RESULTS); do \
+		if [ -f $$result ]; then cat $$result; \
+		else echo "FAIL $$(basename $$result .res) $$(basename $$(dirname $$result)) (no result)"; fi; \
+	done > $(RESULTS)/summary.txt; \
+	$(if $(wildcard $(TESTS_LIST)),,echo "FAIL $(TESTS_LIST) is missing" >> $(RESULTS)/summary.txt;) \
+	if [ -f $(KNOWN_FAILURES) ]; then \
+		awk 'NR == FNR { sub(/:$$/, "", $$3); run[$$2 " " $$3] = 1; next } !/^[ \t]*(#|$$)/ && !run[$$1 " " $$2] \
+			{ print "STALE " $$1 " " $$2 ": listed in $(KNOWN_FAILURES) but not run" }' \
+			$(RESULTS)/summary.txt $(KNOWN_FAILURES) >> $(RESULTS)/summary.txt; \
+	fi; \
+	grep -v '^PASS' $(RESULTS)/summary.txt | sort; \
+	passed=$$(grep -c -E '^X?PASS' $(RESULTS)/summary.txt); \
+	failed=$$(grep -c -E '^X?FAIL' $(RESULTS)/summary.txt); \
+	bad=$$(grep -c -E '^(FAIL|XPASS|STALE)' $(RESULTS)/summary.txt); \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$bad -eq 0 ]
+
+.PHONY: test-runs
+test-runs: $(ALL_RESULTS)
+
+# top testbench, built once per build
+TB_BINARIES := $(foreach config,$(CONFIGS),$(OUT)/tb/$(config)/V$(TB_TOP))
+$(TB_BINARIES): $(OUT)/tb/%/V$(TB_TOP): $(SIM_SOURCES)
+	@rm -rf $(@D); mkdir -p $(@D)
+	@echo "build tb $*"
+	@$(VERILATOR_SIM) --top-module $(TB_TOP) -Mdir $(@D) \
+		-F dv/tb/tb.f -F $(RTL_F) -F dv/checkers/checkers.f $(MACRO_MODEL) \
+		$(call gparams,$*) > $(@D)/build.log 2>&1 \
+		|| { echo "build tb $*: FAILED, see $(@D)/build.log"; rm -f $@; }
+
+define top_rules
+$(RESULTS)/top/$(1)/%.res: $(OUT)/tb/$(1)/V$(TB_TOP)
+	@mkdir -p $$(@D)
+	@if [ -x $$< ]; then \
+		timeout $(TEST_TIMEOUT) $$< +TEST=$$* $(SIM_ARGS) > $$(@D)/$$*.log 2>&1; \
+		echo $$$$? > $$(@D)/$$*.rc; \
+	else echo "testbench did not build, see $$(<D)/build.log" > $$(@D)/$$*.log; echo 1 > $$(@D)/$$*.rc; fi
+	@$$(call judge,$$*,$(1),$$@,[ "$$$$(cat $$(@D)/$$*.rc)" = 0 ] && grep -q -x 'PASS $$*' $$(@D)/$$*.log,$$(@D)/$$*.log)
+endef
+$(foreach config,$(CONFIGS),$(eval $(call top_rules,$(config))))
+
+$(RESULTS)/top/%.res:
+	@mkdir -p $(@D)
+	@echo "FAIL $(notdir $*) $(patsubst %/,%,$(dir $*)) (no such build)" | tee $@
+
+# unit testbenches, each build run once
+define unit_rules
+$(RESULTS)/unit/$(2)/$(1).res: $(SIM_SOURCES)
+	@rm -rf $(OUT)/unit/$(1)/$(2); mkdir -p $(OUT)/unit/$(1)/$(2) $$(@D)
+	@echo "build unit $(1) $(2)"
+	@log=$(OUT)/unit/$(1)/$(2)/run.log; \
+	if $(VERILATOR_SIM) --top-module $(UNIT_TOP_$(1)) -Mdir $(OUT)/unit/$(1)/$(2) \
+		-F dv/unit/$(1)/tb.f $(addprefix -G,$(UNIT_PARAMS_$(1)_$(2))) \
+		> $(OUT)/unit/$(1)/$(2)/build.log 2>&1; then \
+		timeout $(TEST_TIMEOUT) $(OUT)/unit/$(1)/$(2)/V$(UNIT_TOP_$(1)) $(SIM_ARGS) > $$$$log 2>&1; \
+		echo $$$$? > $(OUT)/unit/$(1)/$(2)/run.rc; \
+	else echo "testbench did not build, see build.log" > $$$$log; echo 1 > $(OUT)/unit/$(1)/$(2)/run.rc; fi
+	@$$(call judge,$(UNIT_TOP_$(1)),$(2),$$@,[ "$$$$(cat $(OUT)/unit/$(1)/$(2)/run.rc)" = 0 ] \
+		&& grep -q -E '^$(UNIT_TOP_$(1)): [1-9][0-9]* passed$$(comma) 0 failed$$$$' $(OUT)/unit/$(1)/$(2)/run.log,$(OUT)/unit/$(1)/$(2)/run.log)
+endef
+$(foreach unit,$(UNITS),$(foreach config,$(UNIT_CONFIGS_$(unit)),$(eval $(call unit_rules,$(unit),$(config)))))
+
+# register header against the RTL include files
+SW_OUT := $(OUT)/sw
+$(HEADER_RESULT): $(SIM_SOURCES)
+	@rm -rf $(SW_OUT); mkdir -p $(SW_OUT)/regmap $(@D)
+	@echo "build regmap_header"
+	@{ $(VERILATOR) --binary -j 0 -Irtl/include -Mdir $(SW_OUT)/regmap -o regmap_dump \
+		dv/sw/regmap_dump.sv \
+		&& $(SW_OUT)/regmap/regmap_dump +verilator+quiet | grep -E '^[A-Za-z_][A-Za-z0-9_]*[[:space:]]' | sort > $(SW_OUT)/rtl.txt \
+		&& $(CC) -std=c99 -Wall -Wextra -Werror -Isw -o $(SW_OUT)/header_dump dv/sw/header_dump.c \
+		&& $(SW_OUT)/header_dump | sort > $(SW_OUT)/header.txt; } > $(SW_OUT)/build.log 2>&1; \
+	echo $$? > $(SW_OUT)/build.rc
+	@$(call judge,regmap_header,default,$@,[ "$$(cat $(SW_OUT)/build.rc)" = 0 ] && [ -s $(SW_OUT)/rtl.txt ] \
+		&& diff $(SW_OUT)/rtl.txt $(SW_OUT)/header.txt > $(SW_OUT)/diff.txt 2>&1,see $(SW_OUT))
+
+# later checks
+
+coverage formal mutants:
+	@echo "$@: not yet part of CI"
+	@exit 1
+
+# synthesis and layout, outside CI
+
+SYNTH_BUILD ?= /tmp/jf_synth
+PNR_BUILD ?= /tmp/jf_pnr
+FLOW_CORES ?= $(NPROC)
+FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(1) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk JF_ROOT=$(CURDIR) JF_FILELIST=$(abspath $(RTL_F)) NUM_CORES=$(FLOW_CORES) FLOW_VARIANT=$(2) $(3)
+
+# Lay out a reduced size, because the default build is past 40,000 cells.
+PARAMS_pnr := NUM_FAULTS=32 NUM_PAIRS=8 LOG_DEPTH=16
+
+synth:
+	@test -d "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(SYNTH_BUILD)
+	$(call FLOW,$(SYNTH_BUILD),synth,$(PARAMS_default)) synth
+	$(call FLOW,$(SYNTH_BUILD),synth,$(PARAMS_default)) run \
+		RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=report
+
+pnr:
+	@test -d "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(PNR_BUILD)
+	$(call FLOW,$(PNR_BUILD),pnr,$(PARAMS_pnr)) finish
+	$(call FLOW,$(PNR_BUILD),pnr,$(PARAMS_pnr)) run \
+		RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check
+
+format-check:
+	@status=0; for file in $(RTL_FILES); do \
+		$(VERIBLE_FORMAT) --verify $$file > /dev/null 2>&1 || { echo "format-check: $$file needs formatting"; status=1; }; \
+	done; exit $$status
+
+clean:
+	rm -rf $(OUT)

@@ -1,0 +1,102 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_2_yosys.v 1_synth.sdc
+
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set failures {}
+
+# cells, flops and area per unit
+array set cells {}
+array set flops {}
+array set area {}
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set path [split [string map {. /} [$inst getName]] /]
+  if { [llength $path] > 1 } {
+    set unit [lindex $path 0]
+  } else {
+    set unit (top)
+  }
+  if { ![info exists cells($unit)] } {
+    set cells($unit) 0
+    set flops($unit) 0
+    set area($unit) 0.0
+  }
+  incr cells($unit)
+  if { [$master isSequential] } {
+    incr flops($unit)
+  }
+  set area($unit) [expr { $area($unit) + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu }]
+}
+
+puts ""
+puts [format "%-14s %8s %8s %12s" unit cells flops "area (um2)"]
+set total_cells 0
+set total_flops 0
+set total_area 0.0
+foreach unit [lsort [array names cells]] {
+  puts [format "%-14s %8d %8d %12.1f" $unit $cells($unit) $flops($unit) $area($unit)]
+  incr total_cells $cells($unit)
+  incr total_flops $flops($unit)
+  set total_area [expr { $total_area + $area($unit) }]
+}
+puts [format "%-14s %8d %8d %12.1f" total $total_cells $total_flops $total_area]
+
+# flops under one instance path
+proc count_flops { prefix } {
+  set count 0
+  foreach inst [[ord::get_db_block] getInsts] {
+    set name [string map {. /} [$inst getName]]
+    if { [string match "$prefix/*" $name] && [[$inst getMaster] isSequential] } {
+      incr count
+    }
+  }
+  return $count
+}
+
+# redundant copies must survive as separate flops
+puts ""
+foreach copies {
+  {u_core/u_reaction_a u_core/u_reaction_b}
+  {u_core/u_errout_a u_core/u_errout_b}
+  {u_log/u_ts_a u_log/u_ts_b u_log/u_ts_c}
+} {
+  set counts {}
+  foreach copy $copies {
+    lappend counts [count_flops $copy]
+  }
+  puts "copies [join $copies {, }]: [join $counts {, }] flops"
+  if { [lsort -unique $counts] != [lindex $counts 0] || [lindex $counts 0] == 0 } {
+    lappend failures "copies of [lindex $copies 0] differ or are missing"
+  }
+}
+
+set latches [llength [all_registers -level_sensitive]]
+puts "latches: $latches"
+if { $latches != 0 } {
+  lappend failures "$latches latches"
+}
+
+# Time the clock group alone, so no recovery or removal check, because the
+# reset tree is not buffered before placement.
+proc worst_slack { delay corner } {
+  set path [lindex [find_timing_paths -path_delay $delay -corner $corner -path_group clk] 0]
+  return [get_property $path slack]
+}
+
+puts "\nsetup, corner WC"
+report_checks -path_delay max -corner WC -path_group clk -group_path_count 10 -format end
+report_checks -path_delay max -corner WC -path_group clk -fields {fanout slew cap} -digits 1
+
+puts "\nhold, corner BC"
+report_checks -path_delay min -corner BC -path_group clk -group_path_count 5 -format end
+
+puts [format "worst setup slack (WC): %.1f ps" [worst_slack max WC]]
+puts [format "worst hold slack (BC, ideal clock): %.1f ps" [worst_slack min BC]]
+
+if { [llength $failures] == 0 } {
+  puts "synth checks: pass"
+} else {
+  puts "synth checks: FAIL ([join $failures {; }])"
+  exit 1
+}
