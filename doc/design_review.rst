@@ -1,0 +1,165 @@
+=============
+Design review
+=============
+
+The plan was reviewed before design work started, by reviewers who had only
+the requirements and the plan, and again after a second reading of the plan
+against the requirements. Each row below is a case that failed on the plan as
+written, its severity, the change made and the test or run that covers it.
+Test names refer to ``dv/tests/tests.list`` and the unit testbenches.
+
+First review
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - DR-1
+     - A level-mode fatal fault stays high after the pin falls. Each cycle of
+       the held request cancelled the seen acknowledge, so after the fault
+       fell the pin could never be released.
+     - high
+     - A fatal set cancels only the pending release request. The seen
+       acknowledge lasts until the pin rises.
+     - ``held_fatal_release``
+   * - DR-2
+     - Release checked only level faults and the core comparator, so a live
+       parity error let the pin rise, and a pulse fatal on the release cycle
+       was cleared with no reaction.
+     - high
+     - Release needs no live internal fault and no fatal request, alarm
+       expiry or no-spare outcome on that edge. Setting the fatal state has
+       priority over clearing it.
+     - ``release_fatal_collision``, ``release_alarm_collision``, ``release_nospare_collision``, ``release_parity_error``
+   * - DR-3
+     - An upset clears the seen acknowledge in one copy while both are fatal.
+       The mismatch changed nothing, so the copies differed forever and the
+       pin stuck low.
+     - high
+     - Every registered mismatch reloads both copies to one defined state.
+       The seen acknowledge is held in three voted flops outside the copies
+       and is kept by the reload.
+     - ``mismatch_selftest`` (reload through ``TEST.MISMATCH`` while fatal and acknowledged, then a normal release)
+   * - DR-4
+     - A reset pulse while a pair's acknowledge is high lets a new request
+       complete on the stale acknowledge, so no rollback happens. The reset
+       handshake has the same fault.
+     - high
+     - A request rises only while its synchronized acknowledge is low, and
+       the acknowledge timeout covers the wait.
+     - ``rb_ack_stuck_reset``, ``rst_ack_stuck_reset``, rollback unit testbench
+   * - DR-5
+     - An ignored level-mode fault is high and software makes it fatal. There
+       is no rising edge, so the pin falls with no occurrence, log entry or
+       first-fault capture.
+     - medium
+     - An occurrence is a rising edge of the filtered level gated by a
+       severity other than ignore, with timestamp two edges before its
+       occurrence flop is set.
+     - ``unmask_high_line``
+   * - DR-6
+     - A level-mode recoverable fault with a 15-cycle filter. The line drops
+       with the acknowledge but reaches the filtered level after completion,
+       so every attempt counts a recurrence and a healthy pair is isolated.
+     - high
+     - Level-mode persistence is judged when the retry window ends, and
+       windows below 32 cycles are rejected.
+     - ``level_recoverable_filter15``, rollback unit testbench
+   * - DR-7
+     - Two occurrences of one fault two cycles apart, the second escalated.
+       The queue held only a bit per fault, so the drain logged the first as
+       escalated. A policy write while queued falsified entries too.
+     - high
+     - The queue carries a 3-bit code per fault, classified at E3.
+     - ``log_queue_full_writes``, log unit testbench
+   * - DR-8
+     - A second interrupt arrives while the alarm is armed. Software
+       acknowledges the first and the alarm disarms, so the second is never
+       guarded.
+     - high
+     - An interrupt while armed sets a pending flag, and an acknowledge that
+       finds it set re-arms the alarm for a full timeout.
+     - ``alarm_pending``
+   * - DR-9
+     - Occurrence flops, the E3 request word and the synchronizers were
+       unprotected, so about 7% of area-weighted upsets went unreported.
+     - high
+     - Parity covers the occurrence flops and the E3 request word, the
+       timestamp counter is triplicated and voted, and coverage is measured
+       with a filter of at least one cycle on every line.
+     - not run yet, see known issues
+   * - DR-10
+     - A 64-bit timestamp split into halves with a registered carry reads
+       2^32 too low for one cycle, so an occurrence then is logged out of
+       order.
+     - medium
+     - One 64-bit incrementer whose carry is an AND tree.
+     - log unit testbench (count deposited below the 32-bit carry and the 64-bit wrap)
+
+Second review
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - DR-11
+     - A level-mode recoverable fault with threshold 1 stays high. Its first
+       occurrence is recoverable, but on the next cycle the bucket meets the
+       threshold and the held request turns fatal. Escalating only the
+       occurrence cycle instead would drop a real fatal request after one
+       cycle.
+     - high
+     - A per-fault escalated flag, under parity, is decided at the
+       occurrence and applied to the held level until it falls.
+     - ``level_escalation_held``
+   * - DR-12
+     - A pending release request survives an alarm expiry, which blocks only
+       its own edge, so the pin is released one edge later. A duplicate
+       request written after a release stays pending for the next fatal.
+     - high
+     - A request is accepted only while the pin is asserted and is cancelled
+       by the release and by every fatal set, with the cancel winning.
+     - ``release_alarm_collision``, ``release_while_released``
+   * - DR-13
+     - With no spare left a permanent pair had no state. Its outcome blocked
+       release for one edge only, so the pin could be released while the
+       pair stayed faulty.
+     - high
+     - The pair enters FAILED, held until reset, and keeps the no-spare
+       input of the fatal state set.
+     - ``release_nospare_collision``, ``spares_0``
+   * - DR-14
+     - A mismatch re-asserts a released pin while the monitor still holds its
+       acknowledge from the previous episode. Copying the acknowledge level
+       into the reloaded state lets the pin rise without a new
+       acknowledge.
+     - high
+     - The seen flag lives in voted flops that the reload does not touch. It
+       is cleared at every assertion start and set only by a later rise.
+     - ``mismatch_reassert_ack``
+   * - DR-15
+     - In toggling mode a fatal fault arrives while the pin is already low.
+       Counting the minimum time from the last fall releases the pin early.
+     - medium
+     - The minimum time and the acknowledge are measured from the assertion
+       start, the edge on which the reaction takes the pin flop.
+     - ``toggle_min_from_start``
+   * - DR-16
+     - The three timestamp copies have identical inputs, so synthesis can
+       merge them into one and an upset then goes unreported.
+     - medium
+     - Each copy is a separate instance with keep_hierarchy, and make synth
+       checks that all three and both core copies survive.
+     - ``make synth`` copy check (three timestamp copies and both core copies found)

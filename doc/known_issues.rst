@@ -1,0 +1,27 @@
+============
+Known issues
+============
+
+.. list-table::
+   :header-rows: 1
+
+   * - issue
+     - reason
+   * - The fault-injection campaign (2,000 area-weighted upsets with
+       Weibull durations) has not been run, so the 99% coverage target is
+       unmeasured.
+     - The campaign harness is not finished.
+   * - ``make coverage``, ``make formal`` and ``make mutants`` are not part of
+       CI although every unit now runs at the top level. The targets exit
+       with an error.
+     - The proofs, the coverage exclusions and the mutant table are not
+       finished.
+   * - No committed top-level test forces an upset into one copy of the
+       core. The reload is covered through ``TEST.MISMATCH`` only.
+     - The test needs a hierarchical force into the design.
+   * - ``make pnr`` has not completed a layout, so routing, DRC, slow and
+       fast corner slack and the gate-level check are unmeasured.
+     - The layout run did not finish.
+   * - ``make synth`` times the design before placement only, with an
+       ideal clock.
+     - Layout has not run, see above.
