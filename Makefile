@@ -65,7 +65,8 @@ $(ELAB_TARGETS): elab-%:
 
 # Warnings stay visible in build.log but do not stop a build, because lint
 # already fails on any warning in the RTL.
-VERILATOR_SIM := $(VERILATOR) --binary --timing --assert -j 0 -Wno-fatal \
+SIM_JOBS ?= 2
+VERILATOR_SIM := $(VERILATOR) --binary --timing --assert -j $(SIM_JOBS) -Wno-fatal -fno-dfg \
 	--x-assign unique --x-initial unique \
 	-MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2"
 SIM_ARGS := +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2

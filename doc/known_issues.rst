@@ -25,3 +25,14 @@ Known issues
    * - ``make synth`` times the design before placement only, with an
        ideal clock.
      - Layout has not run, see above.
+   * - The seven flops in ``jf_log`` that hold the previous internal-fault
+       detector levels have no parity, so an upset there can log a spurious
+       internal fault or miss one entry.
+     - Found in design, not yet fixed.
+   * - The unit testbenches of ``jf_log`` and ``jf_rollback`` carry models
+       written by the units' designers. Independence rests on the top-level
+       reference model.
+     - Only one model per unit was written so far.
+   * - The ``jf_regs`` checker watches the slave side of APB only. A master
+       that drops ``psel`` in mid-transfer is not flagged.
+     - Not yet written.

@@ -66,7 +66,7 @@ The test command is `bash .ci/run`, which installs what is missing and runs
 | `make elab` | Yosys elaboration, no latch, loop, undriven or multiply driven net |
 | `make test` | top-level tests on the three builds, the log and rollback unit testbenches, the register header check |
 | `make synth` | ASAP7 synthesis of the default build through the OpenROAD flow, area per unit and worst paths (outside CI) |
-| `make pnr` | layout at a reduced size (outside CI) |
+| `make pnr` | layout at 32 lines, 8 pairs and log depth 16, because the default build is past 40,000 cells (outside CI, not yet completed) |
 
 The builds are min (16 lines, 1 pair, log 8), default (256, 8, 32) and max
 (512, 8, 64).
