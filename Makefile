@@ -32,7 +32,7 @@ gparams = $(addprefix -G,$(PARAMS_$(1)))
 
 all: ci
 
-ci: lint elab test
+ci: lint elab test formal
 
 # lint
 
@@ -198,9 +198,13 @@ $(HEADER_RESULT): $(SIM_SOURCES)
 
 # later checks
 
-coverage formal mutants:
+coverage mutants:
 	@echo "$@: not yet part of CI"
 	@exit 1
+
+# SymbiYosys proofs at small sizes, see dv/formal
+formal:
+	@FORMAL_OUT=$(OUT)/formal dv/formal/run.sh
 
 # synthesis and layout, outside CI
 

@@ -100,7 +100,7 @@ First review
        order.
      - medium
      - One 64-bit incrementer whose carry is an AND tree.
-     - log unit testbench (count deposited below the 32-bit carry and the 64-bit wrap)
+     - log unit testbench (count deposited below the 32-bit carry and the 64-bit wrap), ``make formal`` (``jf_log`` prove and carry)
 
 Second review
 =============

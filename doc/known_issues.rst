@@ -11,11 +11,13 @@ Known issues
        Weibull durations) has not been run, so the 99% coverage target is
        unmeasured.
      - The campaign harness is not finished.
-   * - ``make coverage``, ``make formal`` and ``make mutants`` are not part of
-       CI although every unit now runs at the top level. The targets exit
-       with an error.
-     - The proofs, the coverage exclusions and the mutant table are not
-       finished.
+   * - ``make coverage`` and ``make mutants`` are not part of CI although
+       every unit now runs at the top level. The targets exit with an error.
+     - The coverage exclusions and the mutant table are not finished.
+   * - The formal proofs apply reset only in the first step, model no
+       upsets and constrain the timers to small values (listed in each
+       harness).
+     - Proof size.
    * - No committed top-level test forces an upset into one copy of the
        core. The reload is covered through ``TEST.MISMATCH`` only.
      - The test needs a hierarchical force into the design.

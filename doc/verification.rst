@@ -107,6 +107,34 @@ against its own cycle model written from the specification. The log bench
 deposits the timestamp count just below the 32-bit carry and the 64-bit wrap,
 and the 64-entry build runs through the behavioral model of the RAM macro.
 
+Formal proofs
+=============
+
+``make formal`` runs SymbiYosys on harnesses in ``dv/formal`` at small sizes,
+all with the yices engine. Every proof is unbounded (k-induction) except the
+log's end-to-end entry check, which is bounded at 20 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - properties
+   * - ``jf_core``
+     - no release while a fatal condition is presented, before the minimum
+       time or without an acknowledge rise after the assertion start; copies
+       equal after a reload; reset handshake order
+   * - ``jf_rollback`` (2 pairs)
+     - four-phase order per pair, isolated pairs within the spare budget,
+       isolation and FAILED permanent, handshake and window end within their
+       bounds, with fixed and with changing configuration
+   * - ``jf_log`` and its queue, FIFO and overflow blocks
+     - timestamp steps by exactly one for every value and the copies agree;
+       nothing lost or duplicated; entries in write order and in timestamp
+       order; overflow adds exactly the counted amount three edges later
+   * - ``jf_input``, ``jf_policy``
+     - an occurrence sets status, status is sticky; an interrupt fault never
+       requests fatal and escalation raises exactly one level
+
 Measured results
 ================
 

@@ -1,0 +1,25 @@
+# jf_input at NUM_FAULTS 16: an enabled occurrence sets status, status stays
+# until cleared and has a cause, occurrences are rising edges of the gated
+# level, by k-induction; cover shows the cases are reachable
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 8
+cover: mode cover
+cover: depth 8
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top jf_input_formal jf_defs.vh jf_sync.v jf_input.v jf_input_formal.sv
+prep -top jf_input_formal
+
+[files]
+../../rtl/include/jf_defs.vh
+../../rtl/jf_sync.v
+../../rtl/jf_input.v
+jf_input_formal.sv

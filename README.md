@@ -57,7 +57,7 @@ as overflow.
 ## Build and test
 
 The test command is `bash .ci/run`, which installs what is missing and runs
-`make ci` (lint, elab and test). The tools are Verilator 5.052, slang, Yosys
+`make ci` (lint, elab, test and formal). The tools are Verilator 5.052, slang, Yosys
 0.69 with read_slang, and a C compiler.
 
 | target | what it runs |
@@ -65,6 +65,7 @@ The test command is `bash .ci/run`, which installs what is missing and runs
 | `make lint` | Verilator `-Wall` and slang on the min, default and max builds |
 | `make elab` | Yosys elaboration, no latch, loop, undriven or multiply driven net |
 | `make test` | top-level tests on the three builds, the log and rollback unit testbenches, the register header check |
+| `make formal` | SymbiYosys proofs of the core, rollback, log, input and policy units at small sizes (in CI) |
 | `make synth` | ASAP7 synthesis of the default build through the OpenROAD flow, area per unit and worst paths (outside CI) |
 | `make pnr` | layout at 32 lines, 8 pairs and log depth 16, because the default build is past 40,000 cells (outside CI, not yet completed) |
 
