@@ -38,3 +38,8 @@ Known issues
    * - The ``jf_regs`` checker watches the slave side of APB only. A master
        that drops ``psel`` in mid-transfer is not flagged.
      - Not yet written.
+   * - The voted previous-acknowledge flags reset to 0, so an ``err_ack_i``
+       held high across a reset reads as a rise two edges later and counts
+       as the acknowledge of the assertion that starts at reset.
+     - Found by reasoning during the proofs. The specification does not yet
+       say which is wanted.
