@@ -43,3 +43,8 @@ Known issues
        as the acknowledge of the assertion that starts at reset.
      - Found by reasoning during the proofs. The specification does not yet
        say which is wanted.
+   * - A write to ``ERR_CFG`` or ``ERR_PERIOD`` is judged while the pin is
+       asserted at ``[S-1]`` but lands at S + 1. A release on edge S lets the
+       first released phase run with the old setting, so the monitor can see
+       one irregular phase.
+     - Found by reasoning, not yet covered by a test or fixed.
