@@ -7,10 +7,17 @@ Known issues
 
    * - issue
      - reason
-   * - The fault-injection campaign (2,000 area-weighted upsets with
-       Weibull durations) has not been run, so the 99% coverage target is
-       unmeasured.
-     - The campaign harness is not finished.
+   * - The fault-injection campaign (2,000 area-weighted upsets, Weibull
+       durations with shape 0.7 and scale one cycle, default build, filter
+       of 1 to 15 cycles on every line) gives 96.10% masked or reported when
+       every flop is compared at the end, short of the 99% target. Leaving
+       unused log-store words out of that comparison gives 99.50%. The 8
+       unsafe misses all hit the unprotected escalation leak counters in
+       ``jf_policy``, and the 2 safe misses hit a rollback event flop and a
+       synchronizer flop.
+     - The leak counters carry no parity yet. The harness in
+       ``dv/campaign`` has no make target yet, so the figure comes from a
+       manual run of it.
    * - ``make coverage`` and ``make mutants`` are not part of CI although
        every unit now runs at the top level. The targets exit with an error.
      - The coverage exclusions and the mutant table are not finished.

@@ -167,5 +167,5 @@ Measured results
      - ``make test``, ``log_*`` and the audit in every test
    * - masked or reported upsets
      - at least 99% of 2,000
-     - not measured
-     - see known issues
+     - 96.10% comparing every flop, 99.50% without unused log-store words
+     - manual run of ``dv/campaign``, see known issues

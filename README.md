@@ -83,7 +83,7 @@ Figures from `make test` (tests named in `doc/verification.rst`) and from
 | alarm timeout deviation | 0 | 0 at 1 and 0xFFFFFF cycles | `make test`, `timers_min`, `timers_max` |
 | toggle period deviation | 0 | 0 at 2 and 0xFFFFFE cycles | `make test`, `timers_min`, `timers_max` |
 | occurrences logged or counted as overflow | all | all, audited in every test | `make test` |
-| upsets masked or reported | 99% of 2,000 | not measured | see `doc/known_issues.rst` |
+| upsets masked or reported | 99% of 2,000 | 96.10% comparing every flop (99.50% without unused log-store words), target counted as missed | manual run of `dv/campaign`, see `doc/known_issues.rst` |
 | clock, ASAP7 slow corner | 480 MHz | worst setup slack +156 ps at 2,083 ps, ideal clock, before placement | `make synth` |
 | size, default build | | 136,489 cells, 15,179 flops, 17,721 um2 (synthesized with `-noabc`) | `make synth` |
 
