@@ -159,34 +159,140 @@ No APB transfer is accepted while the internal reset is asserted. A transfer in
 progress when ``rst_n`` falls is abandoned. The block has a single clock and
 reset domain, so a reset always applies to the whole block.
 
-The three asynchronous acknowledges (``rb_ack_i``, ``rst_ack_i``,
-``err_ack_i``) enter through two-flop synchronizers. Their synchronized values
-are written ``rb_ack_s``, ``rst_ack_s`` and ``err_ack_s``, so
-``err_ack_s[t]`` is the port value sampled at edge ``t-1`` for ``t >= 1``.
-The synchronizer flops reset to 0, so every synchronized acknowledge is 0 in
-cycle 0 whatever the level of its port.
+The synchronizer flops of the fault lines and acknowledges reset to 0 with the
+internal reset, so every synchronized acknowledge is 0 in cycles 0 and 1
+whatever the level of its port (see `Synchronizers`_).
+
+Synchronizers
+=============
+
+Every fault line and every acknowledge enters through two synchronizer chains,
+A and B, of two flops each. Both chains sample the same port and are kept
+apart in synthesis, so an upset in one of them shows as a disagreement between
+the two. In simulation the chains of one input always agree unless a flop is
+forced (see `Forcing synchronizer flops`_). In silicon an input that changes
+close to a sampling edge can resolve differently in the two chains for one
+cycle. This delays the input by at most one cycle and is not a fault.
+
+Fault lines
+-----------
+
+Each fault line is ORed with its bit of the ``INJECT`` registers ahead of both
+chains. For fault ``i``, chain A is::
+
+   s1a[t] = fault_i[i] sampled at edge t  |  inject[i][t-1]
+   s2a[t] = s1a[t-1]
+
+Chain B (``s1b``, ``s2b``) has the same equations and flops of its own. A
+sample counts toward the glitch filter only in a cycle in which both ``s2a``
+and ``s2b`` show it (see `Glitch filter`_). A disagreement flag ``dq``
+remembers whether the chains differed in the previous cycle::
+
+   dq[t] = s2a[t-1] ^ s2b[t-1]
+
+The FAULT_SYNC detector is set at edge ``t`` when any fault has
+``(dq & (s2a ^ s2b) & en)[t-1]``, that is, when the chains of a fault whose
+severity is not ignore (``en``, see `Occurrence`_) differed in cycles
+``t - 2`` and ``t - 1``. The chains of an ignored fault are still compared,
+and a disagreement that continues after it is unmasked is detected on the
+edge after the first cycle in which ``en`` is set.
+
+Acknowledges
+------------
+
+The acknowledges form one vector of ``NUM_PAIRS + 2`` bits. Bit ``k`` below
+``NUM_PAIRS`` is ``rb_ack_i[k]``, bit ``NUM_PAIRS`` is ``rst_ack_i`` and bit
+``NUM_PAIRS + 1`` is ``err_ack_i``. Each bit has two chains and two held
+copies ``ha`` and ``hb``. A held copy moves only in a cycle in which both
+chains agree, and the level ``s`` seen by the units moves only when both
+held copies agree. For bit ``k``::
+
+   a1a[t] = port sampled at edge t
+   a2a[t] = a1a[t-1]
+   ha[t]  = (a2a == a2b)[t-1] ? a2a[t-1] : ha[t-1]
+   hb[t]  = (a2a == a2b)[t-1] ? a2b[t-1] : hb[t-1]
+   s[t]   = (ha[t] == hb[t]) ? ha[t] : s[t-1]
+
+Chain B (``a1b``, ``a2b``) has the same equations as chain A. ``s`` is 0
+while the internal reset is asserted. It is written ``rb_ack_s[k]``,
+``rst_ack_s`` and ``err_ack_s`` for the three ports, and the units use it in
+cycle ``t`` as any other ``[t]`` value. Without forcing, ``s[t]`` is the port
+value sampled at edge ``t - 2`` for ``t >= 2``. Every acknowledge edge
+therefore takes effect one cycle later than it would through a single two-flop
+synchronizer. An edge is never seen early. In silicon a metastable sample can
+delay it by one more cycle.
+
+The ACK_SYNC detector is set at edge ``t`` when any bit has
+``a2a != a2b`` in both cycles ``t - 2`` and ``t - 1``, or ``ha != hb`` in
+cycle ``t - 1``. It is set whatever the state of the handshakes and the pin.
+
+Forcing synchronizer flops
+--------------------------
+
+A testbench can force the flops below to model an upset in a synchronizer.
+Paths are relative to the ``jf_fcu`` instance, ``i`` is a fault index and
+``k`` an acknowledge bit as defined in `Acknowledges`_.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - flop
+   * - ``u_input.u_sync_a.stage1_q[i]``
+     - ``s1a`` of fault ``i``
+   * - ``u_input.u_sync_a.stage2_q[i]``
+     - ``s2a`` of fault ``i``
+   * - ``u_input.u_sync_b.stage1_q[i]``
+     - ``s1b`` of fault ``i``
+   * - ``u_input.u_sync_b.stage2_q[i]``
+     - ``s2b`` of fault ``i``
+   * - ``u_ack_sync.u_chain_a.stage1_q[k]``
+     - ``a1a`` of bit ``k``
+   * - ``u_ack_sync.u_chain_a.stage2_q[k]``
+     - ``a2a`` of bit ``k``
+   * - ``u_ack_sync.u_chain_b.stage1_q[k]``
+     - ``a1b`` of bit ``k``
+   * - ``u_ack_sync.u_chain_b.stage2_q[k]``
+     - ``a2b`` of bit ``k``
+   * - ``u_ack_sync.held_a_q[k]``
+     - ``ha`` of bit ``k``
+   * - ``u_ack_sync.held_b_q[k]``
+     - ``hb`` of bit ``k``
+
+A flop forced to a value ``v`` in cycles ``a`` to ``b`` reads ``v`` in each
+of those cycles, and every equation that uses it sees ``v``. The force is
+applied after edge ``a`` and released before edge ``b + 1``, away from the
+rising edge. The flop keeps ``v`` until edge ``b + 1``, where its own equation
+resumes from the values at ``[b]``. A second-stage flop therefore loads a
+forced first-stage value at ``b + 1``. No other flop of the block is forced
+in this way.
+
+These consequences follow from the equations. A fault-line flop forced for one
+cycle against the other chain restarts the qualifying run of that fault and
+sets no detector. Forced for two cycles or more, it also sets FAULT_SYNC
+unless the fault is ignored. A forced chain never moves the filtered level on
+its own. An acknowledge chain flop forced for one cycle can delay an edge by
+one cycle, and forced for two cycles or more it sets ACK_SYNC. A forced held
+copy sets ACK_SYNC on the edge after each cycle it differs from the other
+copy, and ``s`` holds its value while the copies differ.
 
 Fault path
 ==========
 
-Synchronization and filter
---------------------------
-
-Each fault line is ORed with its bit of the ``INJECT`` registers and enters a
-two-flop synchronizer. For fault ``i``::
-
-   sync1[t] = fault_i[i] sampled at edge t  |  inject[i][t-1]
-   sync2[t] = sync1[t-1]
+Glitch filter
+-------------
 
 The glitch filter holds the filtered level ``lvl`` and a 4-bit counter
 ``cnt``. ``L`` is the filter length of the fault's policy word::
 
-   if sync2[t-1] == lvl[t-1]:        lvl[t] = lvl[t-1], cnt[t] = 0
-   else if cnt[t-1] >= L[t-1]:       lvl[t] = sync2[t-1], cnt[t] = 0
+   if s2a[t-1] != s2b[t-1]:          lvl[t] = lvl[t-1], cnt[t] = 0
+   else if s2a[t-1] == lvl[t-1]:     lvl[t] = lvl[t-1], cnt[t] = 0
+   else if cnt[t-1] >= L[t-1]:       lvl[t] = s2a[t-1], cnt[t] = 0
    else:                             lvl[t] = lvl[t-1], cnt[t] = cnt[t-1] + 1
 
-The filtered level therefore moves to a new value once the synchronized input
-has shown that value on ``L + 1`` consecutive cycles. Both edges are filtered.
+The filtered level therefore moves to a new value once both chains have shown
+that value on ``L + 1`` consecutive cycles. A cycle in which the chains differ
+restarts the run. Both edges are filtered.
 
 Occurrence
 ----------
@@ -202,8 +308,8 @@ filtered level is already high is an occurrence, set one edge after the policy
 write. The edge on which ``occ`` is set is called E2.
 
 The timestamp of an occurrence is the number of the edge E0 = E2 - 2. For an
-occurrence made by a filtered edge, E0 is the edge on which the first
-synchronizer flop captured the last sample of the qualifying run. For one made
+occurrence made by a filtered edge, E0 is the edge on which the first flops
+of both chains captured the last sample of the qualifying run. For one made
 by a policy write that completes at edge W, E2 = W + 1 and the timestamp is
 W - 1.
 
@@ -293,9 +399,10 @@ Fast-path timing
    * - edge
      - register set
    * - E0
-     - first synchronizer flop captures the last sample of the qualifying run
+     - first flop of each chain captures the last sample of the qualifying
+       run
    * - E1
-     - second synchronizer flop
+     - second flop of each chain
    * - E2
      - filtered level, gated level, occurrence
    * - E3
@@ -421,6 +528,8 @@ Each pair has its own sequencer, and all run in parallel. States are those of
      - ``pair_isolate_o`` high until reset
    * - FAILED (6)
      - permanent fault with no spare left, fatal until reset
+   * - (7)
+     - unused, treated as FAILED (see `Unused state code`_)
 
 At each edge ``t`` a pair's sequencer uses ``rec_occ[p]``, ``rec_level[p]``,
 ``rb_ack_s[p]`` and the configuration at ``[t-1]``. ``LIMIT``, ``SPARES``,
@@ -453,14 +562,27 @@ with ``rb_req_o`` high when ``rb_ack_s`` is 0, or RB_WAIT otherwise.
      - otherwise ``wt`` counts up
    * - ISOLATED, FAILED
      - stay until reset
+   * - 7
+     - enter FAILED
 
 A *fail* with ``attempt < LIMIT`` increments the attempt and starts the next
 rollback on the same edge. A fail at the limit, or a handshake timeout, makes
-the fault *permanent*. A permanent pair is isolated when the number of
-isolated pairs at ``[t-1]`` plus the number of lower-index pairs turning
-permanent and isolated on the same edge is below ``SPARES``. It then enters
-ISOLATED, raises ``pair_isolate_o`` and pulses the pair-isolated event.
+the fault *permanent*. A permanent pair is isolated when the number of pairs
+with ``pair_isolate_o`` high at ``[t-1]`` plus the number of lower-index pairs
+turning permanent and isolated on the same edge is below ``SPARES``. It then
+enters ISOLATED, raises ``pair_isolate_o`` and pulses the pair-isolated event.
 Otherwise it enters FAILED.
+
+``rb_req_o[p]`` and ``pair_isolate_o[p]`` are flops loaded from the state that
+the pair enters on each edge::
+
+   rb_req_o[p][t]       = state[t] == RB_REQ
+   pair_isolate_o[p][t] = state[t] == ISOLATED
+                          | (state[t] == FAILED & pair_isolate_o[p][t-1])
+
+On every edge a pair also clears the fields that its new state does not use:
+``recur`` and ``ht`` unless the state is RB_WAIT, RB_REQ or RB_DROP, ``wt``
+unless it is OBSERVE, and the attempt when it is ACTIVE, ISOLATED or FAILED.
 
 A recurrence during the rollback handshake is remembered and judged when the
 handshake completes. The retry window is judged at its end, at edge C +
@@ -469,12 +591,33 @@ counts as a recurrence. A level-mode recoverable fault that is still high at
 the window's end (``rec_level``) is a recurrence too. Recoverable occurrences
 for an ISOLATED or FAILED pair are logged and cause no rollback.
 
-``nospare`` is high in every cycle in which any pair is FAILED, so the fatal
-state cannot be released until reset. The global state in ``STATE.GLOBAL`` is
-SAFE_FAILURE (4) when a pair is FAILED, otherwise DEGRADED_ROLLBACK (3) when a
-pair is isolated and another is in an episode (RB_WAIT to OBSERVE), DEGRADED
-(2) when a pair is isolated, ROLLBACK (1) when a pair is in an episode, and
+``nospare`` is high in every cycle in which any pair is FAILED or holds code
+7, so the fatal state cannot be released until reset. The global state in
+``STATE.GLOBAL`` is SAFE_FAILURE (4) when a pair is FAILED or holds code 7,
+otherwise DEGRADED_ROLLBACK (3) when a bit of ``pair_isolate_o`` is high and a
+pair is in an episode (RB_WAIT to OBSERVE), DEGRADED (2) when a bit of
+``pair_isolate_o`` is high, ROLLBACK (1) when a pair is in an episode, and
 NORMAL (0) otherwise.
+
+Unused state code
+-----------------
+
+No rule of the sequencer enters code 7, so only an upset of the state register
+can put a pair there. The true state of the pair is then lost, and the pair is
+treated as FAILED. In every cycle t in which pair p holds code 7:
+
+* its field of ``PAIR_STATE`` reads 7, and ``PAIR_ATTEMPT`` reads the attempt
+  it holds;
+* ``nospare`` is high and ``STATE.GLOBAL`` reads SAFE_FAILURE, so the fatal
+  state is set at t + 1;
+* ``rec_occ[p]`` and ``rec_level[p]`` are ignored, and no event is pulsed.
+
+On edge t + 1 the pair enters FAILED, with the attempt, ``recur``, ``ht`` and
+``wt`` cleared. ``rb_req_o[p]`` is low from t + 1, and ``pair_isolate_o[p]``
+keeps the level it had in cycle t until reset, so an isolated pair stays
+isolated. A pair in RB_DROP, ISOLATED or FAILED reaches code 7 when one bit of
+its state is inverted, and the parity of its sequencer word reports this (see
+`Upsets`_). A released pin falls at t + 3.
 
 Error-out controller
 ====================
@@ -512,7 +655,7 @@ pin ``pa``::
    pas[t]  = asserted[t] of copy A | asserted[t] of copy B
    seen[t] = (pas[t] != pa[t-1]) ? 0 : seen | (err_ack_s & ~ap)
    pa[t]   = pas[t]
-   ap[t]   = (t >= 2) ? err_ack_s : 1
+   ap[t]   = (t >= 3) ? err_ack_s : 1
 
 ``pas`` is computed on edge ``t`` from the copies' own updates, and ``pa``
 keeps it until the next edge, so a copy flop forced between two edges does
@@ -522,10 +665,10 @@ while the other copy is asserted leaves ``pas`` at 1 and keeps ``seen``. The
 pin is *released on edge t* when ``pa[t-1]`` is 1 and ``pas[t]`` is 0.
 
 After reset ``seen`` is 0, and ``ap`` and ``pa`` are 1. ``ap`` stays 1 on
-edges 0 and 1, because ``err_ack_s[0]`` is the synchronizer's reset value and
-not a sample of the port. A rise therefore counts only when ``err_ack_i`` is
-sampled low on an edge ``u >= 0`` and high on edge ``u + 1``, and it is
-counted on edge ``u + 3``. An acknowledge held high across a reset, or left
+edges 0, 1 and 2, because ``err_ack_s[0]`` and ``err_ack_s[1]`` are reset
+values and not samples of the port. A rise therefore counts only when
+``err_ack_i`` is sampled low on an edge ``u >= 0`` and high on edge ``u + 1``,
+and it is counted on edge ``u + 4``. An acknowledge held high across a reset, or left
 high from an earlier assertion, does not count. It must fall and rise again.
 
 The pin is released on edge R when a software release request is pending, the
@@ -591,8 +734,9 @@ appears. Its output is a live internal fault for as long as it is set.
      - the ``mm`` flop of the self-checking core
    * - 1
      - CFG_PARITY
-     - parity of any configuration register word, policy and injection words
-       included
+     - parity of any configuration register word (policy, injection and lock
+       words included) and of the register file's transfer, command, read
+       and event flops
    * - 2
      - INPUT_PARITY
      - parity of any fault's filter counter, filtered level, gated level,
@@ -607,61 +751,26 @@ appears. Its output is a live internal fault for as long as it is set.
        ``RB_DONE`` and ``PAIR_ISOLATED`` events
    * - 5
      - LOG_PARITY
-     - parity of the occurrence queue, the log entries, the overflow count,
-       the first-fault capture and the previous internal-fault levels
+     - parity of the occurrence queue, the log entries, the queue and log
+       FIFO control words, the overflow pipeline and count, the first-fault
+       capture and the previous internal-fault levels, and a log entry count
+       above ``LOG_DEPTH``
    * - 6
      - VOTE
      - disagreement among the three copies of the timestamp counter or of the
        voted acknowledge flags
+   * - 7
+     - FAULT_SYNC
+     - the two chains of a fault that is not ignored differ on two
+       consecutive cycles (see `Fault lines`_)
+   * - 8
+     - ACK_SYNC
+     - the two chains of an acknowledge differ on two consecutive cycles, or
+       its two held copies differ (see `Acknowledges`_)
 
 Parity is computed from the next-state value whenever a word is written and
-checked on every cycle. A configuration word keeps a parity error until
-software rewrites it. A state word that updates itself on every cycle
-recomputes its parity from its corrupted value, so its detector is live for
-one cycle. A log entry in the store is checked when it moves up to the
-second-oldest place in the FIFO, which is before software can read it.
-
-An occurrence queue entry holds its value until it leaves the queue, so a
-parity error in it is live from the edge after the upset until the edge on
-which the entry leaves. The timestamp parity of a queue entry is not
-recomputed when it is drained. Every log entry written from an entry whose
-timestamp or timestamp parity was corrupted carries the error, and
-LOG_PARITY is live on every cycle in which such a log entry holds one of the
-two oldest places of the FIFO, so until software pops it. An occurrence of
-that entry counted as overflow carries nothing. A queue slot that holds no
-entry is cleared on every cycle, so an upset there is live for one cycle.
-
-The state below reloads on every cycle. An upset that corrupts one of its
-flops on edge U sets the detector on edge U + 1 and clears it on U + 2, and
-the table gives the only repair needed. The detector otherwise acts like any
-other, so ``INTFAULT`` keeps its bit until software clears it, and the pin can
-be released by the usual sequence.
-
-.. list-table::
-   :header-rows: 1
-
-   * - state
-     - bit
-     - effect of the upset
-     - repair
-   * - leak counter ``lc`` or ``tick`` of profile k
-     - POLICY_PARITY
-     - The counter runs on from the corrupted value, so the ticks of profile
-       k no longer fall on the edges given in `Escalation`_. A corrupted
-       ``tick`` can also move the buckets of the profile's faults by one
-       step.
-     - A write to ``ESC_PROFk`` at edge W restarts the counter, and ticks
-       fall on W + P, W + 2P and so on. Buckets are not restored. They
-       converge once they leak to 0.
-   * - previous level of the internal-fault detectors, in the log
-     - LOG_PARITY
-     - In the cycle that reads the corrupted level, a detector that is live
-       can be logged a second time, or a detector that rises is not logged.
-     - None. The levels reload from the detectors on the next edge.
-   * - ``RB_DONE`` and ``PAIR_ISOLATED`` event flops
-     - PAIR_PARITY
-     - The event can be set once without its cause, or missed once.
-     - None. ``PAIR_STATE`` shows the true pair states.
+checked on every cycle. How long a parity error stays live, and what the upset
+does, is given for every group in `Upsets`_.
 
 A detector set at edge D sets its bit of ``INTFAULT`` and the ``INTERNAL``
 event at edge D + 1, and sets the fatal state at D + 1 like a fatal request at
@@ -949,7 +1058,7 @@ bits read 0 and ignore writes.
      - ``INTFAULT``
      - RW1C
      - 0
-     - [6:0] sticky internal faults, set while live
+     - [8:0] sticky internal faults, set while live
    * - 0x05C
      - ``STATE``
      - RO
@@ -1093,3 +1202,323 @@ Collisions
      - the occurrence is a recurrence
    * - policy write to ignore at E2 of an occurrence
      - the occurrence is discarded
+
+Upsets
+======
+
+An upset in a flop group under parity raises the internal fault of its unit
+for a time that depends on how the group reloads, and what the upset does
+depends on where the group feeds. Both are given below for every group, with
+the paths through which a testbench can upset it.
+
+Upset timing
+------------
+
+An upset in cycle U inverts one flop after edge U and before edge U + 1, away
+from the rising edge, and is not held. From edge U + 1 the flop follows its own
+equation again, starting from the inverted value. Parity covers each group as
+a whole, or each word, queue chunk or pipeline stage of it. One inverted bit is
+therefore always a parity error, and an even number of bits inverted in one
+word is not.
+
+Every group is checked in every cycle. A check that fails in cycle t sets the
+detector of its unit at edge t + 1, so an upset is detected at U + 1 at the
+earliest. A detector is *live from A to B* when it is set at edge A and clears
+at edge B, so it reads 1 in cycles A to B - 1. While set it acts as given in
+`Internal faults`_.
+
+Most groups reload on every edge and take their parity from the next-state
+value, so the parity of an upset word is recomputed from the corrupted value
+at U + 1 and the detector is live from U + 1 to U + 2. The per-fault words of
+the input stage and the policy table and the E3 request word follow this rule
+as well. The corrupted value itself is not repaired. A flop that holds its
+value keeps the inverted bit, and the unit carries on from it.
+
+Live times
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - fault
+     - live
+     - effect of the upset
+   * - pair sequencer of pair p
+     - PAIR_PARITY
+     - U + 1 to U + 2
+     - The sequencer goes on from the corrupted fields by the rules of
+       `Rollback sequencer`_, including `Unused state code`_. A field that
+       the state does not use is cleared at U + 1. The request and isolate
+       flops drive ``rb_req_o[p]`` and ``pair_isolate_o[p]`` in cycle U and
+       follow their equations from U + 1, so an isolate flop set in a FAILED
+       pair stays set. The parity flop has no effect.
+   * - ``RB_DONE`` and ``PAIR_ISOLATED`` event flops
+     - PAIR_PARITY
+     - U + 1 to U + 2
+     - The event is set at U + 1 without its cause, or missed once.
+   * - occurrence queue entry
+     - LOG_PARITY
+     - U + 1 to L + 1, where L is the edge on which the entry leaves the
+       queue. A slot that holds no entry in cycle U is cleared at U + 1, and
+       the fault is live from U + 1 to U + 2.
+     - A corrupted code adds, removes or changes the occurrence of that
+       fault if it is still to be drained. A corrupted timestamp or timestamp parity is not recomputed.
+       It goes into every log entry that the drain writes from the queue
+       entry after the upset, and each of them carries the error in the log
+       (see the log rows). An occurrence counted as overflow carries nothing.
+       An empty slot has no effect.
+   * - queue control word (occupancy, drain index)
+     - LOG_PARITY
+     - U + 1 to U + 2
+     - The unused occupancy code 3 acts as two entries held. When the queue
+       holds no entry in cycle U and ``V[U]`` holds no occurrence, the upset
+       has no effect. Otherwise occurrences of the queued vectors can be
+       lost, written twice or counted as overflow.
+   * - log place 0 (head register)
+     - LOG_PARITY
+     - With an entry in the log in cycle U, U + 1 to P + 1, where P is the
+       edge of the first pop after U. With the log empty in cycle U,
+       U + 1 to U + 2, because the head of an empty log is reloaded on every
+       edge.
+     - ``LOG_HEAD``, ``LOG_HEAD_TS_LO`` and ``LOG_HEAD_TS_HI`` read the
+       corrupted fields up to P, and the pop at P removes the entry. An
+       empty log has no effect and ``LOG_HEAD`` reads 0.
+   * - log place 1
+     - LOG_PARITY
+     - With two or more entries in cycle U, U + 1 to P2 + 1, where P2 is the
+       edge of the second pop after U. Otherwise U + 1 to U + 2.
+     - The entry reaches place 0 with the corrupted fields. With fewer than
+       two entries there is no effect.
+   * - log store word of an entry in place 2 or higher
+     - LOG_PARITY
+     - Let M be the edge of the pop that moves the entry into place 1. If
+       M >= U + 2, from M + 1 to the edge after the pop that removes the
+       entry from place 0. If M = U + 1, never.
+     - The entry reaches place 0 with the corrupted fields, unless
+       M = U + 1, where the entry moves up unchanged.
+   * - log store word of place 0 or 1, or of no entry
+     - none
+     - never
+     - None. The word is not read before it is written again.
+   * - store read register
+     - LOG_PARITY
+     - If a pop completes at U + 1, the log holds three or more entries in
+       cycle U and the entry in place 2 was not written at edge U, from
+       U + 2 to the edge after the pop that removes that entry from place 0.
+       Otherwise never.
+     - In the first case the entry in place 2 moves into place 1 with the
+       corrupted bit. Otherwise none, because the register is reloaded.
+   * - store bypass word
+     - LOG_PARITY
+     - If the entry in place 2 in cycle U was written at edge U and a pop
+       completes at U + 1, from U + 2 to the edge after the pop that removes
+       that entry from place 0. Otherwise never.
+     - In the first case the entry moves into place 1 with the corrupted
+       bit. Otherwise none.
+   * - log FIFO control word (count, pointers, head valid, bypass flag)
+     - LOG_PARITY
+     - U + 1 to U + 2. In addition the fault is set at t + 1 for every cycle
+       t in which ``LOG_STATUS`` exceeds ``LOG_DEPTH``.
+     - The count is ``LOG_STATUS``. A corrupted count adds places, which
+       read zero or stale words, or drops the newest entries. While it is at or
+       above ``LOG_DEPTH`` the log is full, so drained occurrences are
+       counted as overflow, and each pop lowers it by one. On every edge
+       after a cycle in which the log is empty the read pointer takes the
+       value of the write pointer, so a pointer upset in an empty log has no
+       effect. In a log that holds entries, the entries from place 2 on can
+       be read from the wrong store words until the log is next empty. The
+       head valid flop makes ``LOG_HEAD`` read as valid or empty in cycle U
+       only. The bypass flag can move a wrong word into place 1 on a pop at
+       U + 1.
+   * - overflow pipeline (group, partial and total sums)
+     - LOG_PARITY
+     - U + 1 to U + 2
+     - Inverting bit k of a group sum, a partial sum or the total changes
+       by 2^k the amount added to ``LOG_OVERFLOW`` at U + 3, U + 2 or U + 1,
+       upward when the upset sets the bit and downward when it clears it.
+       The ``LOG_OVERFLOW`` event follows the changed amount one edge after
+       the addition.
+   * - overflow count and grown flag
+     - LOG_PARITY
+     - U + 1 to U + 2
+     - ``LOG_OVERFLOW`` reads the corrupted count from cycle U and counts on
+       from it until cleared. A grown flag set by the upset sets the
+       ``LOG_OVERFLOW`` event at U + 1, and one cleared by it misses the
+       event once.
+   * - first-fault capture
+     - LOG_PARITY
+     - U + 1 to U + 2
+     - ``FF_INFO``, ``FF_TS_LO`` and ``FF_TS_HI`` read the corrupted capture
+       from cycle U until it is replaced or cleared. A valid bit cleared by
+       the upset lets the next occurrence be captured and makes ``FF_INFO``
+       read 0. A valid bit set by the upset blocks capture until ``FF_INFO``
+       is written.
+   * - previous internal-fault levels in the log
+     - LOG_PARITY
+     - U + 1 to U + 2
+     - In the cycle that reads the corrupted level, a detector that is live
+       can be logged a second time, or one that rises is not logged.
+   * - leak counter ``lc`` or ``tick`` of profile k
+     - POLICY_PARITY
+     - U + 1 to U + 2
+     - The counter runs on from the corrupted value, so the ticks of profile
+       k no longer fall on the edges given in `Escalation`_, and a corrupted
+       ``tick`` can move the buckets of the profile's faults by one step. A
+       write to ``ESC_PROFk`` at edge W restarts the counter, so ticks fall
+       on W + P, W + 2P and so on. Buckets converge once they leak to 0.
+   * - configuration, policy, injection and lock words
+     - CFG_PARITY
+     - U + 1 to W + 1, where W is the edge on which the next accepted write
+       to the word completes. ``LOCK`` is rewritten by any accepted write to
+       ``LOCK`` and by the write that unlocks it.
+     - The register reads, and the units use, the corrupted value up to W.
+       An inverted parity flop has no other effect.
+   * - register file transfer flops
+     - CFG_PARITY
+     - U + 1 to U + 2
+     - ``pready`` and ``pslverr`` show an inverted bit in cycle U. A
+       corrupted transfer state or read error flag can end, repeat or answer
+       wrongly a transfer that is under way in cycles U to U + 2. The
+       key-armed flop arms or disarms the key sequence until the next write.
+       With no transfer under way, the write data, word index and read error
+       flops have no effect.
+   * - register file command flops (write strobes and commands)
+     - CFG_PARITY
+     - U + 1 to U + 2
+     - A flop set by the upset acts as if its write had completed at U + 1,
+       with the write data and word index flops as data and index, and the
+       word written takes fresh parity. A ``TEST.PARITY`` strobe therefore
+       inverts the stored parity of ``CTRL``, which stays live until
+       ``CTRL`` is rewritten. A flop cleared by the upset drops its write or
+       command.
+   * - register file read flops (read selects and read data)
+     - CFG_PARITY
+     - U + 1 to U + 2
+     - A read select set by the upset makes ``prdata`` carry the register
+       that the word index flop addresses in cycle U + 1, outside any
+       response. One cleared during a
+       read makes the read return 0. An inverted read data bit shows on
+       ``prdata`` in cycle U, in a response or outside one.
+   * - register file event flops (``EVENTS``, ``INTFAULT``, ``irq_o``)
+     - CFG_PARITY
+     - U + 1 to U + 2
+     - An inverted ``EVENTS`` or ``INTFAULT`` bit keeps its value until its
+       source sets it or software clears it. An ``INTFAULT`` bit set this
+       way is not a live internal fault. ``irq_o`` shows an inverted bit in
+       cycle U and follows ``EVENTS`` and ``EVENT_EN`` again from U + 1.
+   * - detector flop of a unit
+     - its own
+     - U to U + 1
+     - A detector set by the upset counts as set at edge U, and its rise is
+       logged with timestamp U - 3. It reloads from the checks at U + 1.
+
+The store holds every log entry, including those in places 0 and 1, and the
+entry in place 2 is read from it one cycle ahead through the read register.
+The n-th entry written since reset, counting from 0, is held in store word
+n mod ``LOG_DEPTH``, unless a pointer has been upset since. A log entry
+carries an error when its parity is wrong, and such an entry is live in every
+cycle in which it holds place 0 or 1, whatever the group it came from.
+
+Upset paths
+-----------
+
+A testbench may invert the flops below. Paths are relative to the ``jf_fcu``
+instance. ``p`` is a pair below ``NUM_PAIRS``, ``a`` a store word below
+``LOG_DEPTH``, ``b`` a bit of a log entry word, ``i`` a fault below
+``NUM_FAULTS``, ``k`` a profile or an internal fault and ``c`` a queue chunk.
+Pair 0, store words 0 to 7, faults 0 to 15, group 0, part 0 and queue chunk 0
+exist on the min, default and max builds, and every path below exists on all
+three except the store and read register paths, which are given per
+``LOG_DEPTH``.
+
+A log entry word has 78 bits: [9:0] fault index, [11:10] severity, [12]
+escalated, [76:13] timestamp and [77] even parity over the word. In a queue
+vector the code of fault ``i`` is bits [3i+2:3i], the rise of internal fault
+``k`` is bit ``3 * NUM_FAULTS + k``, and parity chunk ``c`` covers bits
+[96c+95:96c]. The group sum of group ``g`` is ``group_sum_q[7g+6:7g]``, the
+partial sum of part ``r`` (groups 4r to 4r + 3) is ``part_sum_q[9r+8:9r]``
+and the total is ``total_q[10:0]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - paths
+   * - pair sequencer
+     - ``u_rollback.gen_pair[p].u_pair.`` ``state_q[2:0]``,
+       ``attempt_q[2:0]``, ``recur_q``, ``ht_q[23:0]``, ``wt_q[23:0]``,
+       ``req_q``, ``isolate_q``, ``parity_q``
+   * - rollback event flops
+     - ``u_rollback.`` ``done_q``, ``isolated_q``, ``event_par_q``
+   * - occurrence queue entry
+     - ``u_log.u_queue.`` ``head_vec_q``, ``head_par_q[c]``,
+       ``head_ts_q[63:0]``, ``head_ts_par_q`` (oldest entry) and
+       ``tail_vec_q``, ``tail_par_q[c]``, ``tail_ts_q[63:0]``,
+       ``tail_ts_par_q`` (second entry)
+   * - queue control word
+     - ``u_log.u_queue.`` ``occupancy_q[1:0]``, ``next_index_q[9:0]``,
+       ``control_par_q``
+   * - log place 0 and place 1
+     - ``u_log.u_fifo.head_q[b]``, ``u_log.u_fifo.second_q[b]``
+   * - log store word, ``LOG_DEPTH`` up to 32
+     - ``u_log.u_fifo.u_ram.g_flops.mem_q[a][b]``
+   * - log store word, ``LOG_DEPTH`` 64
+     - ``u_log.u_fifo.u_ram.g_macro.g_slice[b / 64].u_macro.mem[a][b % 64]``
+   * - store read register, ``LOG_DEPTH`` up to 32
+     - ``u_log.u_fifo.u_ram.g_flops.rd_data_q[b]``
+   * - store read register, ``LOG_DEPTH`` 64
+     - ``u_log.u_fifo.u_ram.g_macro.g_slice[b / 64].u_macro.rdata_out[b % 64]``
+   * - store bypass word
+     - ``u_log.u_fifo.bypass_word_q[b]``
+   * - log FIFO control word
+     - ``u_log.u_fifo.`` ``count_q[6:0]``, ``read_ptr_q``, ``write_ptr_q``
+       (log2 ``LOG_DEPTH`` bits each), ``head_valid_q``, ``bypass_q``,
+       ``control_par_q``
+   * - overflow pipeline
+     - ``u_log.u_overflow.`` ``group_sum_q``, ``part_sum_q``,
+       ``total_q[10:0]``, ``group_par_q``, ``part_par_q``, ``total_par_q``
+   * - overflow count and grown flag
+     - ``u_log.u_overflow.`` ``count_q[31:0]``, ``grew_q``, ``count_par_q``
+   * - first-fault capture
+     - ``u_log.u_first.`` ``valid_q``, ``index_q[9:0]``, ``code_q[2:0]``
+       ([1:0] severity, [2] escalated), ``ts_q[63:0]``, ``par_q``
+   * - previous internal-fault levels
+     - ``u_log.`` ``internal_q[k]``, ``internal_par_q``
+   * - leak counter and tick
+     - ``u_policy.`` ``leak_count_q[24k+23:24k]``, ``tick_q[k]``,
+       ``leak_parity_q[k]``
+   * - configuration words
+     - ``u_regs.u_cfg.`` ``u_ctrl``, ``u_alarm_timeout``, ``u_err_cfg``,
+       ``u_err_period``, ``u_err_min``, ``u_rst_timeout``, ``u_rb_cfg``,
+       ``u_rb_window``, ``u_rb_timeout``, ``u_event_en`` and
+       ``g_prof[k].u_prof``, each with ``.value_q`` and ``.parity_q``
+   * - policy, injection and lock words
+     - ``u_regs.u_policy.g_policy[i].u_word``,
+       ``u_regs.u_policy.g_inject[i / 32].u_word`` and
+       ``u_regs.u_apb.u_lock``, each with ``.value_q`` and ``.parity_q``
+   * - register file transfer flops
+     - ``u_regs.u_apb.`` ``state_q[1:0]`` (0 idle, 1 write, 2 read wait,
+       3 read data), ``pready_q``, ``pslverr_q``, ``wr_data_q[31:0]``,
+       ``index_q[8:0]``, ``read_bad_q``, ``key_armed_q``,
+       ``control_parity_q``
+   * - register file command flops
+     - ``u_regs.u_apb.`` ``we_ctrl_q``, ``we_alarm_timeout_q``,
+       ``we_err_cfg_q``, ``we_err_period_q``, ``we_err_min_q``,
+       ``we_rst_timeout_q``, ``we_rb_cfg_q``, ``we_rb_window_q``,
+       ``we_rb_timeout_q``, ``we_test_parity_q``, ``we_event_en_q``,
+       ``we_events_q``, ``we_intfault_q``, ``we_inject_q``,
+       ``we_policy_q``, ``we_lock_q``, ``unlock_q``, ``lock_violation_q``,
+       ``cmd_esc_restart_q[3:0]``, ``cmd_alarm_ack_q``, ``cmd_release_q``,
+       ``cmd_test_mismatch_q``, ``cmd_log_pop_q``, ``cmd_ff_clear_q``,
+       ``cmd_ovf_clear_q``, ``cmd_status_clear_q[i]``
+   * - register file read flops
+     - ``u_regs.u_apb.`` ``rd_misc_q``, ``rd_status_q``, ``rd_inject_q``,
+       ``rd_level_q``, ``rd_policy_q`` (parity in ``control_parity_q``) and
+       ``u_regs.u_rdmux.`` ``prdata_q[31:0]``, ``parity_q``
+   * - register file event flops
+     - ``u_regs.u_event.`` ``events_q[8:0]``, ``intfault_q[k]``, ``irq_q``,
+       ``parity_q``
+   * - detector flops
+     - ``u_rollback.parity_err_q``, ``u_log.parity_err_q``,
+       ``u_regs.parity_err_q``

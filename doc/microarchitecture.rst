@@ -18,7 +18,8 @@ Units
      - contents
    * - input stage
      - ``jf_input``
-     - synchronizers, glitch filters, gated level, occurrence, sticky status
+     - two synchronizer chains per line, glitch filters, gated level,
+       occurrence, sticky status
    * - policy table
      - ``jf_policy``
      - classification, escalation buckets and leak ticks, the E3 reductions
@@ -43,8 +44,9 @@ Units
      - APB4 slave, configuration and policy storage with parity, lock and
        key, events and interrupt, read-back mux
 
-The leaf wrappers are ``jf_sync`` (two-flop synchronizer), ``jf_reset_sync``
-and ``jf_ram``. ``jf_ram`` is built from flops up to 4,096 bits and from
+The leaf wrappers are ``jf_sync`` (two-flop synchronizer), ``jf_ack_sync``
+(two ``jf_sync`` chains with held copies, for the acknowledges),
+``jf_reset_sync`` and ``jf_ram``. ``jf_ram`` is built from flops up to 4,096 bits and from
 ASAP7 ``fakeregfile_64x64`` macros above, which only the 64-entry log needs.
 The macro has no simulation model in the PDK, so ``dv/models`` holds one
 written from its Liberty pin list.
@@ -65,7 +67,7 @@ stage names follow the specification.
      - registers
      - unit
    * - E0, E1
-     - two synchronizer flops per line
+     - two flops in each of the two synchronizer chains of a line
      - ``jf_input``
    * - E2
      - filter counter, filtered level, gated level, occurrence
@@ -98,9 +100,9 @@ Error-out release
 =================
 
 The previous acknowledge level in ``jf_core`` resets high and stays high until
-the acknowledge synchronizer holds a real sample of ``err_ack_i``. Two fill
-flags, set on edges 0 and 1 after reset, mark that point, and from edge 2 the
-level follows ``err_ack_s``. An acknowledge that rose before reset ended
+the acknowledge synchronizer holds a real sample of ``err_ack_i``. Three fill
+flags, set on edges 0, 1 and 2 after reset, mark that point, and from edge 3
+the level follows ``err_ack_s``. An acknowledge that rose before reset ended
 therefore reads as a steady high and is never counted as a rise. The seen
 flag is cleared only when the pin as a whole starts or ends an assertion,
 found by comparing the OR of the two copies' asserted states with a voted copy
@@ -143,9 +145,14 @@ watches.
      - protection
      - an upset is
    * - ``jf_input``
-     - synchronizers, two per fault
+     - synchronizers, two chains of two flops per fault
+     - chains compared
+     - masked when it lasts one cycle, otherwise reported as FAULT_SYNC
+       unless the fault is ignored
+   * - ``jf_input``
+     - chain disagreement flags, one per fault
      - none
-     - masked by the glitch filter when shorter than L + 1 cycles
+     - masked
    * - ``jf_input``
      - filter counter, filtered level, gated level, occurrence, status
      - parity per fault
@@ -172,7 +179,7 @@ watches.
      - corrected, and reported as VOTE
    * - ``jf_rollback``
      - pair state, attempt, recurrence flag, timers, request, isolate
-     - parity per pair
+     - parity per pair, unused state code decoded as FAILED
      - reported as PAIR_PARITY
    * - ``jf_rollback``
      - ``RB_DONE`` and ``PAIR_ISOLATED`` event flops
@@ -192,7 +199,7 @@ watches.
      - reported as LOG_PARITY
    * - ``jf_log``
      - queue occupancy and drain index, FIFO count, pointers and flags
-     - one parity bit per unit
+     - one parity bit per unit, count above ``LOG_DEPTH`` checked
      - reported as LOG_PARITY
    * - ``jf_log``
      - FIFO head and second entry
@@ -212,34 +219,75 @@ watches.
      - parity per word
      - reported as CFG_PARITY until the word is rewritten
    * - ``jf_regs``
-     - APB transfer, write strobe, command and read-select flops
+     - transfer flops, command flops (write strobes and commands) and read
+       selects
      - one parity bit
      - reported as CFG_PARITY
    * - ``jf_regs``
-     - events, ``INTFAULT``, ``irq_o``, read data
-     - one parity bit per group
+     - read data
+     - one parity bit
      - reported as CFG_PARITY
-   * - ``jf_fcu``
-     - acknowledge synchronizers
+   * - ``jf_regs``
+     - event flops (``EVENTS``, ``INTFAULT``, ``irq_o``)
+     - one parity bit
+     - reported as CFG_PARITY
+   * - ``jf_ack_sync``
+     - synchronizers, two chains of two flops per acknowledge
+     - chains compared
+     - masked when it lasts one cycle, otherwise reported as ACK_SYNC
+   * - ``jf_ack_sync``
+     - held copies, two per acknowledge
+     - copies compared
+     - reported as ACK_SYNC
+   * - ``jf_ack_sync``
+     - chain disagreement flags and the held level
      - none
-     - missed
+     - masked
    * - ``jf_fcu``
      - reset synchronizer
      - none
      - missed
 
-The input synchronizers are left unprotected because the glitch filter masks
-an upset there that is shorter than the filter length plus one cycle. A longer
-upset, or any upset with a filter length of 0, cannot be told from a real
-fault. The acknowledge synchronizers have no filter, so an upset there can
-complete a rollback or reset handshake early or count as the monitor's
-acknowledge. An upset in the reset synchronizer resets the whole block, which
-asserts the pin and clears the log and ``INTFAULT``.
+A fault line passes through two synchronizer chains, and a sample counts
+toward the glitch filter only in a cycle in which both chains show it. An
+upset in one chain therefore never moves the filtered level, whatever the
+filter length. It only restarts the qualifying run, which delays a real edge
+by the length of the upset at most. A disagreement flag per line remembers
+the previous cycle, and two consecutive cycles of disagreement on a line that
+is not ignored set the FAULT_SYNC detector. The chains cost no register level,
+so the fast path keeps its six cycles. An upset in a disagreement flag either
+does nothing or moves a detection by one cycle.
 
-The bypass word of the FIFO is read only on the cycle after a write, and it
-reloads on every cycle, so an upset there clears itself. A log-store word
-outside the occupied range is written before it is read again, and the read
-register is reloaded before its value is used.
+The acknowledges use the same two chains, followed by two held copies that
+move only when the chains agree. The level seen by the units moves only when
+both copies agree, and holds its previous value while they differ. An upset in
+a chain or a copy can therefore delay an acknowledge edge but never make one.
+Two consecutive cycles of chain disagreement, or any difference between the
+copies, set the ACK_SYNC detector. The held level flop is read only while the
+copies differ, which is itself reported. The two chains of every input are
+separate instances with ``keep_hierarchy``, so synthesis cannot merge them.
+
+An upset in the reset synchronizer resets the whole block, which asserts the
+pin and clears the log and ``INTFAULT``.
+
+The bypass word of the FIFO and the read register of the store reload on
+every cycle. Each is used only by a pop on the next edge, which moves it into
+the second entry, where its entry parity is checked. A log-store word outside
+the occupied range, or holding one of the two oldest entries, is written
+before it is read again.
+
+Three rules keep a corrupted log control word from lasting. The unused
+occupancy code of the queue acts as two entries held, so the occupancy is
+legal again on the next edge. The FIFO counts as full at any count of
+``LOG_DEPTH`` or more, so a count pushed above the depth stops the writes and
+comes down with the pops while it is reported. The read pointer takes the
+write pointer on every edge after a cycle with the FIFO empty, so a pointer
+upset lasts at most until the log is next empty.
+
+A pair sequencer that holds the unused state code enters FAILED on the next
+edge and counts as FAILED in the meantime. Its isolate flop keeps its value
+in FAILED, so an isolated pair whose state is upset is never put back in
+service.
 
 The leak counters, the tick flops, the previous internal-fault levels and the
 rollback event flops all reload on every cycle, and their parity is computed

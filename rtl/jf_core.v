@@ -124,19 +124,21 @@ module jf_core (
   reg  [           VOTES-1:0] ack_prev_q;
   reg  [           VOTES-1:0] sync_started_q;
   reg  [           VOTES-1:0] sync_filled_q;
+  reg  [           VOTES-1:0] sync_ready_q;
   reg  [           VOTES-1:0] pin_asserted_q;
   reg                         vote_err_q;
   wire                        seen_vote;
   wire                        ack_prev_vote;
   wire                        sync_started_vote;
   wire                        sync_filled_vote;
+  wire                        sync_ready_vote;
   wire                        pin_asserted_vote;
   wire                        asserted_next_a;
   wire                        asserted_next_b;
   wire                        pin_asserted_next;
   wire                        pin_start;
   wire                        pin_release;
-  wire [                 4:0] group_split;
+  wire [                 5:0] group_split;
   wire                        vote_disagree;
   wire                        seen_clear;
   wire                        seen_d;
@@ -277,12 +279,14 @@ module jf_core (
   assign ack_prev_vote = majority(ack_prev_q);
   assign sync_started_vote = majority(sync_started_q);
   assign sync_filled_vote = majority(sync_filled_q);
+  assign sync_ready_vote = majority(sync_ready_q);
   assign pin_asserted_vote = majority(pin_asserted_q);
   assign group_split[0] = split(seen_q);
   assign group_split[1] = split(ack_prev_q);
   assign group_split[2] = split(sync_started_q);
   assign group_split[3] = split(sync_filled_q);
   assign group_split[4] = split(pin_asserted_q);
+  assign group_split[5] = split(sync_ready_q);
   assign vote_disagree = |group_split;
 
   // The pin is asserted while either copy is. An upset that starts or releases
@@ -296,9 +300,9 @@ module jf_core (
   assign seen_clear = pin_start | pin_release;
   assign seen_d = ~seen_clear & (seen_vote | (err_ack_s_i & ~ack_prev_vote));
 
-  // The synchronizer output is its reset value for the first cycle, so the
-  // previous level stays high until it carries a real sample of err_ack_i.
-  assign ack_prev_d = err_ack_s_i | ~sync_filled_vote;
+  // The acknowledge synchronizer shows its reset value for the first two
+  // cycles, so the previous level stays high until it carries a real sample.
+  assign ack_prev_d = err_ack_s_i | ~sync_ready_vote;
 
   // keep stops synthesis from merging the replicas, which share one next state
   genvar replica;
@@ -311,12 +315,14 @@ module jf_core (
           ack_prev_q[replica] <= 1'b1;
           sync_started_q[replica] <= 1'b0;
           sync_filled_q[replica] <= 1'b0;
+          sync_ready_q[replica] <= 1'b0;
           pin_asserted_q[replica] <= 1'b1;
         end else begin
           seen_q[replica] <= seen_d;
           ack_prev_q[replica] <= ack_prev_d;
           sync_started_q[replica] <= 1'b1;
           sync_filled_q[replica] <= sync_started_vote;
+          sync_ready_q[replica] <= sync_filled_vote;
           pin_asserted_q[replica] <= pin_asserted_next;
         end
       end

@@ -1,5 +1,6 @@
 +incdir+include
 jf_sync.v
+jf_ack_sync.v
 jf_reset_sync.v
 jf_ram.v
 jf_input.v

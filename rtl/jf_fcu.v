@@ -36,6 +36,8 @@ module jf_fcu #(
   wire [             NUM_PAIRS-1:0] rb_ack_s;
   wire                              rst_ack_s;
   wire                              err_ack_s;
+  wire [             NUM_PAIRS+1:0] ack_sync_error;
+  reg                               ack_sync_err_q;
 
   // configuration and commands
   wire [            NUM_FAULTS-1:0] cfg_inject;
@@ -118,12 +120,15 @@ module jf_fcu #(
   wire                              int_policy_parity;
   wire                              int_pair_parity;
   wire                              int_log_parity;
+  wire                              int_fault_sync;
   wire                              core_vote_err;
   wire                              log_vote_err;
   wire [               NUM_INT-1:0] int_live;
   wire                              int_any;
 
   assign int_live = {
+    ack_sync_err_q,
+    int_fault_sync,
     core_vote_err | log_vote_err,
     int_log_parity,
     int_pair_parity,
@@ -140,14 +145,21 @@ module jf_fcu #(
       .rst_n_o(rst_sync_n)
   );
 
-  jf_sync #(
+  jf_ack_sync #(
       .WIDTH(NUM_PAIRS + 2)
   ) u_ack_sync (
-      .clk  (clk),
-      .rst_n(rst_sync_n),
-      .d_i  ({err_ack_i, rst_ack_i, rb_ack_i}),
-      .q_o  ({err_ack_s, rst_ack_s, rb_ack_s})
+      .clk    (clk),
+      .rst_n  (rst_sync_n),
+      .d_i    ({err_ack_i, rst_ack_i, rb_ack_i}),
+      .level_o({err_ack_s, rst_ack_s, rb_ack_s}),
+      .error_o(ack_sync_error)
   );
+
+  // acknowledge synchronizer detector
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) ack_sync_err_q <= 1'b0;
+    else ack_sync_err_q <= |ack_sync_error;
+  end
 
   jf_input #(
       .NUM_FAULTS(NUM_FAULTS)
@@ -164,7 +176,8 @@ module jf_fcu #(
       .gated_o       (flt_gated),
       .occ_o         (flt_occ),
       .status_o      (fault_status),
-      .parity_err_o  (int_input_parity)
+      .parity_err_o  (int_input_parity),
+      .sync_err_o    (int_fault_sync)
   );
 
   jf_policy #(

@@ -13,7 +13,8 @@ module jf_input #(
     gated_o,
     occ_o,
     status_o,
-    parity_err_o
+    parity_err_o,
+    sync_err_o
 );
 
   // shared constants, only some of them used here
@@ -34,9 +35,12 @@ module jf_input #(
   output wire [NUM_FAULTS-1:0] occ_o;
   output wire [NUM_FAULTS-1:0] status_o;
   output wire parity_err_o;
+  output wire sync_err_o;
 
   wire [         NUM_FAULTS-1:0] line;
-  wire [         NUM_FAULTS-1:0] sync;
+  wire [         NUM_FAULTS-1:0] sync_a;
+  wire [         NUM_FAULTS-1:0] sync_b;
+  wire [         NUM_FAULTS-1:0] chains_differ;
 
   reg  [NUM_FAULTS*FILTER_W-1:0] count_q;
   reg  [         NUM_FAULTS-1:0] level_q;
@@ -45,6 +49,8 @@ module jf_input #(
   reg  [         NUM_FAULTS-1:0] status_q;
   reg  [         NUM_FAULTS-1:0] parity_q;
   reg                            parity_err_q;
+  reg  [         NUM_FAULTS-1:0] differ_q;
+  reg                            sync_err_q;
 
   wire [NUM_FAULTS*FILTER_W-1:0] count_d;
   wire [         NUM_FAULTS-1:0] level_d;
@@ -54,17 +60,32 @@ module jf_input #(
   wire [         NUM_FAULTS-1:0] parity_d;
   wire [         NUM_FAULTS-1:0] parity_bad;
 
-  // injection ahead of the synchronizer
+  // injection ahead of both chains
   assign line = fault_i | inject_i;
 
+  (* keep_hierarchy *)
   jf_sync #(
       .WIDTH(NUM_FAULTS)
-  ) u_sync (
+  ) u_sync_a (
       .clk  (clk),
       .rst_n(rst_n),
       .d_i  (line),
-      .q_o  (sync)
+      .q_o  (sync_a)
   );
+
+  (* keep_hierarchy *)
+  jf_sync #(
+      .WIDTH(NUM_FAULTS)
+  ) u_sync_b (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (line),
+      .q_o  (sync_b)
+  );
+
+  // The chains can differ for one cycle after a metastable sample. Two cycles
+  // in a row on a line that is not ignored raise the chain fault.
+  assign chains_differ = sync_a ^ sync_b;
 
   genvar i;
   generate
@@ -76,10 +97,10 @@ module jf_input #(
 
       assign count = count_q[i*FILTER_W+:FILTER_W];
       assign length = filter_len_i[i*FILTER_W+:FILTER_W];
-      assign differ = sync[i] ^ level_q[i];
       assign settled = count >= length;
 
-      // glitch filter
+      // glitch filter, a sample counts only when both chains show it
+      assign differ = (sync_a[i] ^ level_q[i]) & ~chains_differ[i];
       assign level_d[i] = level_q[i] ^ (differ & settled);
       assign count_d[i*FILTER_W+:FILTER_W] = (differ & ~settled) ? count + 1'b1 : {FILTER_W{1'b0}};
 
@@ -107,6 +128,8 @@ module jf_input #(
       status_q     <= {NUM_FAULTS{1'b0}};
       parity_q     <= {NUM_FAULTS{1'b0}};
       parity_err_q <= 1'b0;
+      differ_q     <= {NUM_FAULTS{1'b0}};
+      sync_err_q   <= 1'b0;
     end else begin
       count_q      <= count_d;
       level_q      <= level_d;
@@ -115,6 +138,8 @@ module jf_input #(
       status_q     <= status_d;
       parity_q     <= parity_d;
       parity_err_q <= |parity_bad;
+      differ_q     <= chains_differ;
+      sync_err_q   <= |(differ_q & chains_differ & enable_i);
     end
   end
 
@@ -123,5 +148,6 @@ module jf_input #(
   assign occ_o        = occ_q;
   assign status_o     = status_q;
   assign parity_err_o = parity_err_q;
+  assign sync_err_o   = sync_err_q;
 
 endmodule

@@ -71,7 +71,7 @@ module jf_log_fifo #(
   assign held_three = count_q >= COUNT_THREE;
 
   assign count_d = count_q + {{(COUNT_W - 1) {1'b0}}, write_i} - {{(COUNT_W - 1) {1'b0}}, pop};
-  assign read_ptr_d = read_ptr_q + {{(ADDR_W - 1) {1'b0}}, pop};
+  assign read_ptr_d = held_one ? read_ptr_q + {{(ADDR_W - 1) {1'b0}}, pop} : write_ptr_q;
   assign write_ptr_d = write_ptr_q + {{(ADDR_W - 1) {1'b0}}, write_i};
   assign head_valid_d = count_d != {COUNT_W{1'b0}};
 
@@ -153,7 +153,7 @@ module jf_log_fifo #(
       (count_q > COUNT_FULL);
 
   assign count_o = count_q;
-  assign full_o = count_q == COUNT_FULL;
+  assign full_o = count_q >= COUNT_FULL;
   assign head_valid_o = head_valid_q;
   assign head_word_o = head_q;
 

@@ -169,18 +169,18 @@ module jf_log_queue #(
       .data_o    (found_code)
   );
 
-  // drain and arrival
+  // drain and arrival, the unused occupancy code counts as two entries held
   assign head_valid = occupancy_q != OCC_EMPTY;
   assign drain_write = head_valid & ~fifo_full_i & found;
   assign leave = head_valid & (fifo_full_i | ~multiple);
-  assign push = arrival_i & (occupancy_q != OCC_TWO);
+  assign push = arrival_i & (occupancy_q < OCC_TWO);
   assign load_head = leave | ~head_valid;
   assign next_index_d = (drain_write & ~leave) ? found_index + 1'b1 : {INDEX_W{1'b0}};
 
   always @* begin
-    occupancy_d = occupancy_q;
+    occupancy_d = (occupancy_q >= OCC_TWO) ? OCC_TWO : occupancy_q;
     if (leave & ~push) begin
-      occupancy_d = occupancy_q - 1'b1;
+      occupancy_d = (occupancy_q >= OCC_TWO) ? OCC_ONE : OCC_EMPTY;
     end else if (push & ~leave) begin
       occupancy_d = occupancy_q + 1'b1;
     end
@@ -193,7 +193,7 @@ module jf_log_queue #(
     head_ts_d = head_ts_q;
     head_ts_par_d = head_ts_par_q;
     if (load_head) begin
-      if (occupancy_q == OCC_TWO) begin
+      if (occupancy_q >= OCC_TWO) begin
         head_vec_d = tail_vec_q;
         head_par_d = tail_par_q;
         head_ts_d = tail_ts_q;
@@ -214,7 +214,7 @@ module jf_log_queue #(
     tail_par_d = tail_par_q;
     tail_ts_d = tail_ts_q;
     tail_ts_par_d = tail_ts_par_q;
-    if (occupancy_q != OCC_TWO || leave) begin
+    if (occupancy_q < OCC_TWO || leave) begin
       tail_vec_d = {VEC_W{1'b0}};
       tail_par_d = {NUM_CHUNKS{1'b0}};
       tail_ts_d = {TS_W{1'b0}};

@@ -111,7 +111,7 @@ module jf_rollback #(
           .parity_bad_o(parity_bad[g])
       );
 
-      assign failed[g] = pair_state_o[g*PAIR_STATE_W+:PAIR_STATE_W] == PAIR_FAILED;
+      assign failed[g] = pair_state_o[g*PAIR_STATE_W+:PAIR_STATE_W] >= PAIR_FAILED;
       assign episode[g] = pair_state_o[g*PAIR_STATE_W+:PAIR_STATE_W] == PAIR_RB_WAIT ||
           pair_state_o[g*PAIR_STATE_W+:PAIR_STATE_W] == PAIR_RB_REQ ||
           pair_state_o[g*PAIR_STATE_W+:PAIR_STATE_W] == PAIR_RB_DROP ||

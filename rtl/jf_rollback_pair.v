@@ -118,13 +118,13 @@ module jf_rollback_pair (
       attempt_d = attempt_q;
       wt_d      = wt_q + TIMER_ONE;
     end else if (state_q > PAIR_FAILED) begin
-      // an illegal code can only come from an upset, so fail safe
+      // only an upset gets here, so fail safe and leave an isolated pair isolated
       state_d = PAIR_FAILED;
     end
   end
 
   assign req_d = state_d == PAIR_RB_REQ;
-  assign isolate_d = state_d == PAIR_ISOLATED;
+  assign isolate_d = state_d == PAIR_ISOLATED || (state_d == PAIR_FAILED && isolate_q);
   assign parity_d = ^{state_d, attempt_d, recur_d, ht_d, wt_d, req_d, isolate_d};
 
   // sequencer state

@@ -34,5 +34,6 @@ bind jf_core jf_core_checker u_jf_core_checker (
     .seen_replicas        (seen_q),
     .ack_prev_replicas    (ack_prev_q),
     .sync_started_replicas(sync_started_q),
-    .sync_filled_replicas (sync_filled_q)
+    .sync_filled_replicas (sync_filled_q),
+    .sync_ready_replicas  (sync_ready_q)
 );

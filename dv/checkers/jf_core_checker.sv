@@ -34,7 +34,8 @@ module jf_core_checker (
     seen_replicas,
     ack_prev_replicas,
     sync_started_replicas,
-    sync_filled_replicas
+    sync_filled_replicas,
+    sync_ready_replicas
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -79,6 +80,7 @@ module jf_core_checker (
   input logic [VOTES-1:0] ack_prev_replicas;
   input logic [VOTES-1:0] sync_started_replicas;
   input logic [VOTES-1:0] sync_filled_replicas;
+  input logic [VOTES-1:0] sync_ready_replicas;
 
 
   // reference timers, counted from what the outputs show
@@ -129,8 +131,8 @@ module jf_core_checker (
   assign handshake_clean = handshake_start | handshake_clean_q;
   assign half_period = err_period_i[TIMER_W-1:1];
 
-  // the synchronized level in cycle 0 is the synchronizer's reset value
-  assign ack_real = cycle_q >= 32'd2;
+  // the synchronized level in cycles 0 and 1 is the synchronizer reset value
+  assign ack_real = cycle_q >= 32'd3;
   assign ack_rise = err_ack_s_i & ack_low_prev_q;
   // A change in one copy alone comes from an upset and may or may not clear the
   // flag, so the reference clears only on a change in both and stays a superset.
@@ -278,7 +280,7 @@ module jf_core_checker (
   assert property (@(posedge clk) disable iff (!rst_n) ack_seen_o |-> seen_ref);
 
   a_no_seen_before_filled :
-  assert property (@(posedge clk) disable iff (!rst_n) cycle_q <= 32'd3 |-> !ack_seen_o);
+  assert property (@(posedge clk) disable iff (!rst_n) cycle_q <= 32'd4 |-> !ack_seen_o);
 
   a_fatal_holds_assertion :
   assert property (@(posedge clk) disable iff (!rst_n) fatal_o && !release_now |=> asserted_o);
@@ -360,7 +362,8 @@ module jf_core_checker (
                    (seen_replicas != '1)) || ((ack_prev_replicas != '0) &&
                    (ack_prev_replicas != '1)) || ((sync_started_replicas != '0) &&
                    (sync_started_replicas != '1)) || ((sync_filled_replicas != '0) &&
-                   (sync_filled_replicas != '1)) |=> vote_err_o);
+                   (sync_filled_replicas != '1)) || ((sync_ready_replicas != '0) &&
+                   (sync_ready_replicas != '1)) |=> vote_err_o);
 
   c_release :
   cover property (@(posedge clk) disable iff (!rst_n) release_now);
@@ -375,7 +378,7 @@ module jf_core_checker (
   c_rst_wait_low :
   cover property (@(posedge clk) disable iff (!rst_n) rst_state_o == RST_WAIT_LOW);
   c_ack_high_from_reset :
-  cover property (@(posedge clk) disable iff (!rst_n) cycle_q == 32'd2 && err_ack_s_i);
+  cover property (@(posedge clk) disable iff (!rst_n) cycle_q == 32'd3 && err_ack_s_i);
   c_toggle :
   cover property (@(posedge clk) disable iff (!rst_n) pin_run_valid_q && toggle_change);
 

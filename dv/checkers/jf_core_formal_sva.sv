@@ -97,9 +97,9 @@ module jf_core_formal_sva (
   assign ref_expire = ref_armed && ref_age >= RUN_W'(alarm_timeout_i);
   assign ref_steady = (ref_age == RUN_W'(1)) || (ref_steady_q && alarm_timeout_i == timeout_prev);
 
-  // acknowledge reference: the previous level reads 1 on the first two edges
+  // acknowledge reference: the previous level reads 1 on the first three edges
   // after reset, so only a rise sampled after reset counts
-  logic [1:0] ack_fill;
+  logic [2:0] ack_fill;
   logic       ack_level_prev;
   logic       ack_rise;
   logic       seen_acc_q;
@@ -216,8 +216,8 @@ module jf_core_formal_sva (
         ref_armed <= 1'b1;
         ref_age   <= RUN_W'(1);
       end
-      ack_fill       <= {ack_fill[0], 1'b1};
-      ack_level_prev <= err_ack_s_i | ~ack_fill[1];
+      ack_fill       <= {ack_fill[1:0], 1'b1};
+      ack_level_prev <= err_ack_s_i | ~ack_fill[2];
       seen_acc_q     <= seen_ref | ack_rise;
       asserted_prev  <= asserted_o;
       asserted_prev2 <= asserted_prev;

@@ -7,14 +7,16 @@ module jf_input_checker #(
     level_mode_i,
     status_clear_i,
     filter_len_i,
-    sync,
+    sync_a,
+    sync_b,
     count_q,
     level_q,
     gated_q,
     occ_q,
     status_q,
     parity_q,
-    parity_err_q
+    parity_err_q,
+    sync_err_q
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -27,7 +29,8 @@ module jf_input_checker #(
   input logic [NUM_FAULTS-1:0] level_mode_i;
   input logic [NUM_FAULTS-1:0] status_clear_i;
   input logic [NUM_FAULTS*FILTER_W-1:0] filter_len_i;
-  input logic [NUM_FAULTS-1:0] sync;
+  input logic [NUM_FAULTS-1:0] sync_a;
+  input logic [NUM_FAULTS-1:0] sync_b;
   input logic [NUM_FAULTS*FILTER_W-1:0] count_q;
   input logic [NUM_FAULTS-1:0] level_q;
   input logic [NUM_FAULTS-1:0] gated_q;
@@ -35,12 +38,14 @@ module jf_input_checker #(
   input logic [NUM_FAULTS-1:0] status_q;
   input logic [NUM_FAULTS-1:0] parity_q;
   input logic parity_err_q;
+  input logic sync_err_q;
 
   logic [         NUM_FAULTS-1:0] settled;
   logic [         NUM_FAULTS-1:0] count_zero;
   logic [         NUM_FAULTS-1:0] count_bounded;
   logic [         NUM_FAULTS-1:0] parity_ok;
   logic [         NUM_FAULTS-1:0] status_set;
+  logic [         NUM_FAULTS-1:0] chains_differ;
 
   // previous cycle
   logic                           past_valid;
@@ -54,6 +59,8 @@ module jf_input_checker #(
   logic [         NUM_FAULTS-1:0] status_past;
   logic [         NUM_FAULTS-1:0] status_set_past;
   logic [         NUM_FAULTS-1:0] clear_only_past;
+  logic [         NUM_FAULTS-1:0] differ_past;
+  logic [         NUM_FAULTS-1:0] differ_past2;
 
   for (genvar i = 0; i < NUM_FAULTS; i++) begin : g_fault
     logic [FILTER_W-1:0] count;
@@ -65,6 +72,7 @@ module jf_input_checker #(
   end
 
   assign status_set = enable_i & (occ_q | (level_mode_i & gated_q));
+  assign chains_differ = sync_a ^ sync_b;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -79,18 +87,22 @@ module jf_input_checker #(
       status_past     <= '0;
       status_set_past <= '0;
       clear_only_past <= '0;
+      differ_past     <= '0;
+      differ_past2    <= '0;
     end else begin
       past_valid      <= 1'b1;
       length_past     <= filter_len_i;
       enable_past     <= enable_i;
       level_past      <= level_q;
-      move_past       <= (sync ^ level_q) & settled;
-      agree_past      <= ~(sync ^ level_q);
+      move_past       <= (sync_a ^ level_q) & ~chains_differ & settled;
+      agree_past      <= ~(sync_a ^ level_q) | chains_differ;
       gated_past      <= gated_q;
       occ_past        <= occ_q;
       status_past     <= status_q;
       status_set_past <= status_set;
       clear_only_past <= status_clear_i & ~status_set;
+      differ_past     <= chains_differ;
+      differ_past2    <= differ_past;
     end
   end
 
@@ -117,7 +129,7 @@ module jf_input_checker #(
   a_gated_enable :
   assert property (past_valid |-> gated_q == (level_q & enable_past));
 
-  // glitch filter
+  // glitch filter, a move needs both chains and a disagreement restarts the run
   a_count_bound :
   assert property (past_valid |-> &count_bounded);
 
@@ -126,6 +138,10 @@ module jf_input_checker #(
 
   a_count_clear :
   assert property (past_valid |-> (agree_past & ~count_zero) == '0);
+
+  // two chains apart on consecutive cycles, on a line that is not ignored
+  a_sync_err :
+  assert property (past_valid |-> sync_err_q == |(differ_past2 & differ_past & enable_past));
 
   // status
   a_status_set :

@@ -14,6 +14,11 @@ module jf_log_checker #(
     fifo_full,
     fifo_write,
     fifo_pop,
+    fifo_word,
+    head_word,
+    second_word,
+    read_ptr,
+    write_ptr,
     write_index,
     write_ts,
     occupancy_q,
@@ -46,6 +51,8 @@ module jf_log_checker #(
   localparam int PART_W = GROUP_SUM_W + 2;
   localparam int TOTAL_W = 11;
   localparam int TALLY_W = 16;
+  localparam int WORD_W = INDEX_W + SEV_W + 1 + TS_W + 1;
+  localparam int ADDR_W = $clog2(LOG_DEPTH);
 
   input logic clk;
   input logic rst_n;
@@ -59,6 +66,11 @@ module jf_log_checker #(
   input logic fifo_full;
   input logic fifo_write;
   input logic fifo_pop;
+  input logic [WORD_W-1:0] fifo_word;
+  input logic [WORD_W-1:0] head_word;
+  input logic [WORD_W-1:0] second_word;
+  input logic [ADDR_W-1:0] read_ptr;
+  input logic [ADDR_W-1:0] write_ptr;
   input logic [INDEX_W-1:0] write_index;
   input logic [TS_W-1:0] write_ts;
   input logic [1:0] occupancy_q;
@@ -79,6 +91,7 @@ module jf_log_checker #(
   logic               write_past;
   logic               pop_past;
   logic [   TS_W-1:0] ts_past;
+  logic [ WORD_W-1:0] word_past;
 
   // occurrences in and out, modulo the tally width
   logic [TALLY_W-1:0] tally_in;
@@ -123,6 +136,7 @@ module jf_log_checker #(
       write_past    <= 1'b0;
       pop_past      <= 1'b0;
       ts_past       <= '0;
+      word_past     <= '0;
       tally_in      <= '0;
       tally_written <= '0;
       tally_added   <= '0;
@@ -135,6 +149,7 @@ module jf_log_checker #(
       write_past    <= fifo_write;
       pop_past      <= fifo_pop;
       ts_past       <= ts_vote;
+      word_past     <= fifo_write ? fifo_word : '0;
       tally_in      <= tally_in + TALLY_W'($countones(vec_slot_occ));
       tally_written <= tally_written + TALLY_W'(fifo_write);
       tally_added   <= tally_added + TALLY_W'(total_q);
@@ -171,6 +186,17 @@ module jf_log_checker #(
 
   a_head_valid :
   assert property (head_valid_o == (count_o != '0));
+
+  // places above the occupied ones reload on every edge
+  a_head_reload :
+  assert property (past_valid && count_past == '0 |-> head_word == word_past);
+
+  a_second_reload :
+  assert property (past_valid && count_past <= COUNT_W'(1) |->
+      second_word == ((count_past == COUNT_W'(1) && !pop_past) ? word_past : '0));
+
+  a_pointers_empty :
+  assert property (count_o == '0 |-> read_ptr == write_ptr);
 
   // occurrence queue
   a_queue_bound :

@@ -61,7 +61,7 @@ module jf_rollback_checker #(
     isolated_count = '0;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       isolated_count += COUNT_W'(pair_state[p*PAIR_STATE_W+:PAIR_STATE_W] == PAIR_ISOLATED);
-      failed[p] = pair_state[p*PAIR_STATE_W+:PAIR_STATE_W] == PAIR_FAILED;
+      failed[p] = pair_state[p*PAIR_STATE_W+:PAIR_STATE_W] >= PAIR_FAILED;
     end
   end
 
@@ -127,7 +127,8 @@ module jf_rollback_checker #(
     else $error("pair %0d: request flop disagrees with state %0d", p, state);
 
     a_isolate_state :
-    assert property (@(posedge clk) disable iff (!rst_n) pair_isolate[p] == (state == PAIR_ISOLATED))
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pair_isolate[p] == (state == PAIR_ISOLATED || (state == PAIR_FAILED && isolate_prev[p])))
     else $error("pair %0d: isolate flop disagrees with state %0d", p, state);
 
     // sticky outcomes

@@ -20,14 +20,15 @@ cover: depth 20
 smtbmc yices
 
 [script]
-prove: read_slang --top jf_core_formal -G FREE_RESET=0 jf_defs.vh jf_sync.v jf_reaction.v jf_errout.v jf_core.v jf_core_formal.sv
-reset: read_slang --top jf_core_formal -G FREE_RESET=1 jf_defs.vh jf_sync.v jf_reaction.v jf_errout.v jf_core.v jf_core_formal.sv
-cover: read_slang --top jf_core_formal -G FREE_RESET=1 jf_defs.vh jf_sync.v jf_reaction.v jf_errout.v jf_core.v jf_core_formal.sv
+prove: read_slang --top jf_core_formal -G FREE_RESET=0 jf_defs.vh jf_sync.v jf_ack_sync.v jf_reaction.v jf_errout.v jf_core.v jf_core_formal.sv
+reset: read_slang --top jf_core_formal -G FREE_RESET=1 jf_defs.vh jf_sync.v jf_ack_sync.v jf_reaction.v jf_errout.v jf_core.v jf_core_formal.sv
+cover: read_slang --top jf_core_formal -G FREE_RESET=1 jf_defs.vh jf_sync.v jf_ack_sync.v jf_reaction.v jf_errout.v jf_core.v jf_core_formal.sv
 prep -top jf_core_formal
 
 [files]
 ../../rtl/include/jf_defs.vh
 ../../rtl/jf_sync.v
+../../rtl/jf_ack_sync.v
 ../../rtl/jf_reaction.v
 ../../rtl/jf_errout.v
 ../../rtl/jf_core.v

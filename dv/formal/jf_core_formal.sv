@@ -47,13 +47,16 @@ module jf_core_formal #(
   logic                   rst_timeout_o;
 
   // the acknowledge enters through the synchronizer of the top level
-  jf_sync #(
+  logic                   ack_sync_error;
+
+  jf_ack_sync #(
       .WIDTH(1)
   ) u_ack_sync (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .d_i  (err_ack_i),
-      .q_o  (err_ack_s)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .d_i    (err_ack_i),
+      .level_o(err_ack_s),
+      .error_o(ack_sync_error)
   );
 
   jf_core u_dut (
@@ -172,12 +175,12 @@ module jf_core_formal #(
   assign fatal_any  = u_dut.fatal_set_a | u_dut.fatal_set_b;
 
   // acknowledge reference from the port: a rise counts only when the port
-  // was sampled low after reset, and it is counted three edges later
+  // was sampled low after reset, and it is counted four edges later
   logic ack_port_prev;
   logic ack_rise_port;
-  logic [1:0] ack_rise_delay;
+  logic [2:0] ack_rise_delay;
   logic ack_rise;
-  logic [1:0] ack_fill;
+  logic [2:0] ack_fill;
   logic ack_level_prev;
   logic ack_s_prev;
   logic seen_acc_q;
@@ -186,7 +189,7 @@ module jf_core_formal #(
   logic release_edge;
 
   assign ack_rise_port = err_ack_i & ~ack_port_prev;
-  assign ack_rise = ack_rise_delay[1];
+  assign ack_rise = ack_rise_delay[2];
   assign start_now = asserted_o & ~asserted_prev;
   assign release_edge = asserted_prev & ~asserted_o;
   assign seen_ref = ~start_now & ~release_edge & seen_acc_q;
@@ -271,9 +274,9 @@ module jf_core_formal #(
       mode_prev          <= err_mode_i;
       period_prev        <= err_period_i;
       ack_port_prev      <= err_ack_i;
-      ack_rise_delay     <= {ack_rise_delay[0], ack_rise_port};
-      ack_fill           <= {ack_fill[0], 1'b1};
-      ack_level_prev     <= err_ack_s | ~ack_fill[1];
+      ack_rise_delay     <= {ack_rise_delay[1:0], ack_rise_port};
+      ack_fill           <= {ack_fill[1:0], 1'b1};
+      ack_level_prev     <= err_ack_s | ~ack_fill[2];
       ack_s_prev         <= err_ack_s;
       seen_acc_q         <= seen_ref | ack_rise;
       req_acc_q          <= ~fatal_any & ~mismatch_o & (req_ref | (release_i & asserted_o));
@@ -368,11 +371,17 @@ module jf_core_formal #(
       // invariants that make the properties inductive
       p_rst_req_state : assert (rst_req_o == (rst_state_o == RST_REQ));
       p_rst_drop_flag : assert (rst_state_o != RST_DROP || rst_flag);
-      p_sync_pipeline : assert (u_ack_sync.stage1_q == (ack_port_prev & ack_fill[0]));
+      p_sync_pipeline : assert (u_ack_sync.u_chain_a.stage1_q == (ack_port_prev & ack_fill[0]));
+      p_sync_chains :
+      assert (u_ack_sync.u_chain_a.stage1_q == u_ack_sync.u_chain_b.stage1_q &&
+              u_ack_sync.u_chain_a.stage2_q == u_ack_sync.u_chain_b.stage2_q &&
+              u_ack_sync.held_a_q == u_ack_sync.held_b_q);
+      p_sync_quiet : assert (!ack_sync_error);
       p_seen_replicas : assert (&u_dut.seen_q || ~|u_dut.seen_q);
       p_ack_replicas : assert (u_dut.ack_prev_q == {3{ack_level_prev}});
       p_fill_replicas :
-      assert (u_dut.sync_started_q == {3{ack_fill[0]}} && u_dut.sync_filled_q == {3{ack_fill[1]}});
+      assert (u_dut.sync_started_q == {3{ack_fill[0]}} && u_dut.sync_filled_q == {3{ack_fill[1]}} &&
+              u_dut.sync_ready_q == {3{ack_fill[2]}});
       p_rise_counted : assert ((err_ack_s & ~ack_level_prev) == ack_rise);
       p_seen_reference : assert (!u_dut.seen_vote || seen_ref);
       p_request_reference : assert (!release_pending_o || req_ref);

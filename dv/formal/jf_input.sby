@@ -1,6 +1,8 @@
 # jf_input at NUM_FAULTS 16: an enabled occurrence sets status, status stays
 # until cleared and has a cause, occurrences are rising edges of the gated
-# level, by k-induction; cover shows the cases are reachable
+# level, the filtered level moves only to a value both chains showed, and the
+# chain fault follows two cycles of disagreement, by k-induction; chain B is a
+# cut point, so it takes any value; cover shows the cases are reachable
 [tasks]
 prove
 cover
@@ -17,6 +19,7 @@ smtbmc yices
 [script]
 read_slang --top jf_input_formal jf_defs.vh jf_sync.v jf_input.v jf_input_formal.sv
 prep -top jf_input_formal
+cutpoint w:u_dut.u_sync_b.stage2_q
 
 [files]
 ../../rtl/include/jf_defs.vh

@@ -114,6 +114,8 @@ int main(void) {
   printf("INT_PAIR_PARITY 0x%08x\n", (unsigned)(JF_FCU_INT_PAIR_PARITY_SHIFT));
   printf("INT_LOG_PARITY 0x%08x\n", (unsigned)(JF_FCU_INT_LOG_PARITY_SHIFT));
   printf("INT_VOTE 0x%08x\n", (unsigned)(JF_FCU_INT_VOTE_SHIFT));
+  printf("INT_FAULT_SYNC 0x%08x\n", (unsigned)(JF_FCU_INT_FAULT_SYNC_SHIFT));
+  printf("INT_ACK_SYNC 0x%08x\n", (unsigned)(JF_FCU_INT_ACK_SYNC_SHIFT));
   printf("NUM_INT 0x%08x\n", (unsigned)(popcount(JF_FCU_INTFAULT_MASK)));
   printf("EV_INTERRUPT 0x%08x\n", (unsigned)(JF_FCU_EV_INTERRUPT_SHIFT));
   printf("EV_RB_DONE 0x%08x\n", (unsigned)(JF_FCU_EV_RB_DONE_SHIFT));

@@ -102,6 +102,8 @@ module regmap_dump #(
     $display("INT_PAIR_PARITY 0x%h", 32'(INT_PAIR_PARITY));
     $display("INT_LOG_PARITY 0x%h", 32'(INT_LOG_PARITY));
     $display("INT_VOTE 0x%h", 32'(INT_VOTE));
+    $display("INT_FAULT_SYNC 0x%h", 32'(INT_FAULT_SYNC));
+    $display("INT_ACK_SYNC 0x%h", 32'(INT_ACK_SYNC));
     $display("NUM_INT 0x%h", 32'(NUM_INT));
     $display("EV_INTERRUPT 0x%h", 32'(EV_INTERRUPT));
     $display("EV_RB_DONE 0x%h", 32'(EV_RB_DONE));

@@ -44,8 +44,10 @@ localparam integer INT_POLICY_PARITY = 3;
 localparam integer INT_PAIR_PARITY = 4;
 localparam integer INT_LOG_PARITY = 5;
 localparam integer INT_VOTE = 6;
-localparam integer NUM_INT = 7;
-localparam integer NUM_INT_SLOTS = 8;
+localparam integer INT_FAULT_SYNC = 7;
+localparam integer INT_ACK_SYNC = 8;
+localparam integer NUM_INT = 9;
+localparam integer NUM_INT_SLOTS = 16;
 
 // event bits
 localparam integer EV_INTERRUPT = 0;

@@ -160,6 +160,14 @@ module jf_rollback_tb #(
               wt[p]++;
             end
           end
+          3'd7: begin
+            state[p]   = FAILED;
+            attempt[p] = 0;
+            recur[p]   = 0;
+            ht[p]      = 0;
+            wt[p]      = 0;
+            req[p]     = 0;
+          end
           default: ;
         endcase
       end
@@ -190,8 +198,9 @@ module jf_rollback_tb #(
       if (granted > 0 && failed_now > 0) hit("same_edge_split");
     endfunction
 
+    // the unused code counts as FAILED
     function bit nospare();
-      for (int p = 0; p < pairs; p++) if (state[p] == FAILED) return 1;
+      for (int p = 0; p < pairs; p++) if (state[p] >= FAILED) return 1;
       return 0;
     endfunction
 
@@ -200,7 +209,7 @@ module jf_rollback_tb #(
       bit any_episode = 0;
       if (nospare()) return SAFE_FAILURE;
       for (int p = 0; p < pairs; p++) begin
-        if (state[p] == ISOLATED) any_isolated = 1;
+        if (isolate[p]) any_isolated = 1;
         if (state[p] inside {RB_WAIT, RB_REQ, RB_DROP, OBSERVE}) any_episode = 1;
       end
       if (any_isolated && any_episode) return DEGRADED_ROLLBACK;
@@ -307,6 +316,7 @@ module jf_rollback_tb #(
   int            cfg_window = 0;
   int            cfg_timeout = 0;
   bit            inject_pending = 0;
+  bit            inject_state = 0;
   int            inject_pair = 0;
   int            inject_bit = 0;
 
@@ -385,6 +395,11 @@ module jf_rollback_tb #(
     model.ht[p] = model.ht[p] ^ (1 << index);
   endtask
 
+  task automatic flip_state_bit(int index);
+    dut.gen_pair[0].u_pair.state_q[index] = ~dut.gen_pair[0].u_pair.state_q[index];
+    model.state[0] = model.state[0] ^ 3'(1 << index);
+  endtask
+
   // inputs for the next edge go out one time unit after the falling edge,
   // once the test has reacted to the cycle just compared, and the outputs
   // are compared with the model on the next falling edge
@@ -402,7 +417,8 @@ module jf_rollback_tb #(
 
     parity_hit = 0;
     if (inject_pending && rst_n) begin
-      flip_timer_bit(inject_pair, inject_bit);
+      if (inject_state) flip_state_bit(inject_bit);
+      else flip_timer_bit(inject_pair, inject_bit);
       parity_hit = 1;
       inject_pending = 0;
     end
@@ -503,6 +519,7 @@ module jf_rollback_tb #(
     cfg_window = 40;
     cfg_timeout = 500;
     inject_pending = 0;
+    inject_state = 0;
     for (int p = 0; p < MAX_PAIRS; p++) agent[p] = new();
     apply_reset(2);
     run(4);
@@ -1021,6 +1038,73 @@ module jf_rollback_tb #(
     end_case();
   endtask
 
+  // A state register upset to the unused code counts as FAILED in that cycle
+  // and enters FAILED on the next edge, keeping the isolate output. The bound
+  // checker assumes legal codes, so it is off around the upset.
+  task automatic upset_to_unused(int index, bit isolated, string what);
+    inject_pending = 1;
+    inject_state = 1;
+    inject_pair = 0;
+    inject_bit = index;
+    $assertoff(0, dut);
+    #2;
+    expect_true(state_of(0) == 3'd7, $sformatf("%s: PAIR_STATE reads 7", what));
+    expect_true(nospare && global_state == SAFE_FAILURE, $sformatf(
+                "%s: counts as FAILED in the upset cycle", what));
+    step();
+    expect_true(parity_err, $sformatf("%s: parity detector set", what));
+    expect_true(state_of(0) == FAILED && !rb_req[0] && attempt_of(0) == 0, $sformatf(
+                "%s: FAILED on the next edge with the request low", what));
+    expect_true(pair_isolate[0] == isolated, $sformatf("%s: isolate output kept", what));
+    step();
+    expect_true(!parity_err, $sformatf("%s: detector live for one cycle", what));
+    $asserton(0, dut);
+    run(20);
+    expect_true(state_of(0) == FAILED && nospare && pair_isolate[0] == isolated, $sformatf(
+                "%s: FAILED until reset", what));
+  endtask
+
+  task automatic case_unused_code();
+    begin_case("unused state code");
+    cfg_limit = 1;
+    agent[0].never_ack = 1;
+    cfg_timeout = 20;
+    occ_next[0] = 1;
+    step();
+    run_until(0, FAILED);
+    run(3);
+    upset_to_unused(0, 0, "FAILED upset");
+
+    apply_reset(2);
+    run(4);
+    agent[0] = new();
+    agent[0].hold_high = 1;
+    cfg_timeout = 500;
+    occ_next[0] = 1;
+    step();
+    run_until(0, RB_DROP);
+    run(2);
+    expect_true(state_of(0) == RB_DROP, "held in RB_DROP");
+    upset_to_unused(2, 0, "RB_DROP upset");
+
+    if (NUM_PAIRS > 1) begin
+      apply_reset(2);
+      run(4);
+      agent[0] = new();
+      agent[0].never_ack = 1;
+      cfg_spares = 1;
+      cfg_timeout = 20;
+      occ_next[0] = 1;
+      step();
+      run_until(0, ISOLATED);
+      run(3);
+      upset_to_unused(1, 1, "ISOLATED upset");
+    end else begin
+      skip_case("unused state code of an isolated pair");
+    end
+    end_case();
+  endtask
+
   // random traffic
 
   int rate[MAX_PAIRS] = '{default: 0};
@@ -1165,6 +1249,7 @@ module jf_rollback_tb #(
     else skip_case("global state codes");
     case_reset_clears();
     case_parity();
+    case_unused_code();
 
     model.hits.delete();
     foreach (seeds[i]) random_run(seeds[i], 30000);
