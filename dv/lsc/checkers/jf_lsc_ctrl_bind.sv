@@ -1,0 +1,22 @@
+bind jf_lsc_ctrl jf_lsc_ctrl_checker u_ctrl_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .state          (state_q),
+    .start_up       (init_q),
+    .parity_bad     (parity_bad),
+    .rb_seen        (rb_seen),
+    .isolate_seen   (isolate_seen),
+    .mismatch_now   (mismatch),
+    .start          (start_i),
+    .drained        (drained_i),
+    .restore_done   (restore_done_i),
+    .fatal_cause    (fatal_cause),
+    .run            (run_o),
+    .stop           (stop_o),
+    .commit         (commit_o),
+    .restore        (restore_o),
+    .freeze_mismatch(freeze_mismatch_o),
+    .mismatch       (mismatch_o),
+    .fatal          (fatal_o),
+    .rb_ack         (rb_ack_o)
+);
