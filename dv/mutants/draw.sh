@@ -18,8 +18,8 @@ stream() {
   openssl enc -aes-256-ctr -pass pass:"$1" -nosalt -md sha256 < /dev/zero 2> /dev/null | head -c 65536
 }
 
-files=$(ls rtl/jf_input.v rtl/jf_policy.v rtl/jf_reaction.v rtl/jf_errout.v rtl/jf_core.v \
-  rtl/jf_rollback*.v rtl/jf_log*.v rtl/jf_regs*.v)
+files=${FILES:-$(ls rtl/jf_input.v rtl/jf_policy.v rtl/jf_reaction.v rtl/jf_errout.v rtl/jf_core.v \
+  rtl/jf_rollback*.v rtl/jf_log*.v rtl/jf_regs*.v)}
 
 # candidate lines as: file line class old op new [op new ...]
 candidates=$(awk '
@@ -209,7 +209,10 @@ while IFS= read -r candidate; do
 
   unit=$(basename "$file" .v)
   unit=${unit#jf_}
-  unit=${unit%%_*}
+  case $unit in
+    lsc_*) unit=${unit#lsc_} && unit=lsc_${unit%%_*} ;;
+    *) unit=${unit%%_*} ;;
+  esac
   printf '%d\t%s\t%s\t%d\t%s\t%s\t%s\t-\n' "$next_id" "$unit" "$file" "$line" "$class" "$old" "$new" >> "$table"
   echo "drew $next_id $class $file:$line $op"
   next_id=$((next_id + 1))
