@@ -100,11 +100,23 @@ UNIT_CONFIGS_log := min default max
 UNIT_PARAMS_log_min := NUM_FAULTS=16 LOG_DEPTH=8
 UNIT_PARAMS_log_default := NUM_FAULTS=256 LOG_DEPTH=32
 UNIT_PARAMS_log_max := NUM_FAULTS=512 LOG_DEPTH=64
+UNITS += lsc_bus
+UNIT_DIR_lsc_bus := dv/lsc/unit/bus
+UNIT_TOP_lsc_bus := jf_lsc_bus_tb
+UNIT_CONFIGS_lsc_bus := min default max
+UNIT_PARAMS_lsc_bus_min := STORE_DEPTH=4 MAX_READS=1 LAG=1 RETIRE_DIST=2
+UNIT_PARAMS_lsc_bus_default := STORE_DEPTH=8 MAX_READS=4 LAG=2 RETIRE_DIST=2
+UNIT_PARAMS_lsc_bus_max := STORE_DEPTH=16 MAX_READS=8 LAG=4 RETIRE_DIST=2
+# jf_lsc's RTL is not yet counted by make coverage
+COVERAGE_UNITS := rollback log
+unit_dir = $(or $(UNIT_DIR_$(1)),dv/unit/$(1))
 UNIT_RESULTS := $(foreach unit,$(UNITS),$(foreach config,$(UNIT_CONFIGS_$(unit)),$(RESULTS)/unit/$(config)/$(unit).res))
 
 HEADER_RESULT := $(RESULTS)/sw/default/regmap_header.res
+LSC_HEADER_RESULT := $(RESULTS)/sw/default/lsc_regmap_header.res
 
 ALL_RESULTS := $(TOP_RESULTS) $(UNIT_RESULTS) $(HEADER_RESULT)
+ALL_RESULTS += $(LSC_HEADER_RESULT)
 
 # Turn a command's outcome into one result line. A known failure is run as
 # usual and reported as XFAIL, and one that passes is reported as XPASS.
@@ -133,11 +145,12 @@ test:
 		else echo "FAIL $$(basename $$result .res) $$(basename $$(dirname $$result)) (no result)"; fi; \
 	done > $(RESULTS)/summary.txt; \
 	$(if $(wildcard $(TESTS_LIST)),,echo "FAIL $(TESTS_LIST) is missing" >> $(RESULTS)/summary.txt;) \
-	if [ -f $(KNOWN_FAILURES) ]; then \
-		awk 'NR == FNR { sub(/:$$/, "", $$3); run[$$2 " " $$3] = 1; next } !/^[ \t]*(#|$$)/ && !run[$$1 " " $$2] \
-			{ print "STALE " $$1 " " $$2 ": listed in $(KNOWN_FAILURES) but not run" }' \
-			$(RESULTS)/summary.txt $(KNOWN_FAILURES) >> $(RESULTS)/summary.txt; \
-	fi; \
+	for list in $(KNOWN_FAILURES) $(LSC_KNOWN_FAILURES); do \
+		[ -f $$list ] || continue; \
+		awk -v list=$$list 'NR == FNR { sub(/:$$/, "", $$3); run[$$2 " " $$3] = 1; next } !/^[ \t]*(#|$$)/ && !run[$$1 " " $$2] \
+			{ print "STALE " $$1 " " $$2 ": listed in " list " but not run" }' \
+			$(RESULTS)/summary.txt $$list >> $(RESULTS)/summary.txt; \
+	done; \
 	grep -v '^PASS' $(RESULTS)/summary.txt | sort; \
 	passed=$$(grep -c -E '^X?PASS' $(RESULTS)/summary.txt); \
 	failed=$$(grep -c -E '^X?FAIL' $(RESULTS)/summary.txt); \
@@ -181,8 +194,8 @@ $(RESULTS)/unit/$(2)/$(1).res: $(SIM_SOURCES)
 	@rm -rf $(OUT)/unit/$(1)/$(2); mkdir -p $(OUT)/unit/$(1)/$(2) $$(@D)
 	@echo "build unit $(1) $(2)"
 	@log=$(OUT)/unit/$(1)/$(2)/run.log; \
-	if $(VERILATOR_SIM) $(COVERAGE_FLAGS) --top-module $(UNIT_TOP_$(1)) -Mdir $(OUT)/unit/$(1)/$(2) \
-		-F dv/unit/$(1)/tb.f $(addprefix -G,$(UNIT_PARAMS_$(1)_$(2))) \
+	if $(VERILATOR_SIM) $(if $(filter $(1),$(COVERAGE_UNITS)),$(COVERAGE_FLAGS)) --top-module $(UNIT_TOP_$(1)) \
+		-Mdir $(OUT)/unit/$(1)/$(2) -F $(call unit_dir,$(1))/tb.f $(addprefix -G,$(UNIT_PARAMS_$(1)_$(2))) \
 		> $(OUT)/unit/$(1)/$(2)/build.log 2>&1; then \
 		timeout $(TEST_TIMEOUT) $(OUT)/unit/$(1)/$(2)/V$(UNIT_TOP_$(1)) $(SIM_ARGS) \
 			+verilator+coverage+file+$(OUT)/unit/$(1)/$(2)/coverage.dat > $$$$log 2>&1; \
@@ -207,13 +220,143 @@ $(HEADER_RESULT): $(SIM_SOURCES)
 	@$(call judge,regmap_header,default,$@,[ "$$(cat $(SW_OUT)/build.rc)" = 0 ] && [ -s $(SW_OUT)/rtl.txt ] \
 		&& diff $(SW_OUT)/rtl.txt $(SW_OUT)/header.txt > $(SW_OUT)/diff.txt 2>&1,see $(SW_OUT))
 
+# lockstep comparator register header against its RTL include files, in a
+# folder of its own because the rule above empties $(SW_OUT)
+LSC_SW_OUT := $(OUT)/lsc_sw
+$(LSC_HEADER_RESULT): $(SIM_SOURCES)
+	@rm -rf $(LSC_SW_OUT); mkdir -p $(LSC_SW_OUT)/regmap $(@D)
+	@echo "build lsc_regmap_header"
+	@{ $(VERILATOR) --binary -j $(SIM_JOBS) -Irtl/include -Mdir $(LSC_SW_OUT)/regmap -o lsc_regmap_dump \
+		dv/sw/lsc_regmap_dump.sv \
+		&& $(LSC_SW_OUT)/regmap/lsc_regmap_dump +verilator+quiet | grep -E '^[A-Za-z_][A-Za-z0-9_]*[[:space:]]' | sort > $(LSC_SW_OUT)/rtl.txt \
+		&& $(CC) -std=c99 -Wall -Wextra -Werror -Isw -o $(LSC_SW_OUT)/lsc_header_dump dv/sw/lsc_header_dump.c \
+		&& $(LSC_SW_OUT)/lsc_header_dump | sort > $(LSC_SW_OUT)/header.txt; } > $(LSC_SW_OUT)/build.log 2>&1; \
+	echo $$? > $(LSC_SW_OUT)/build.rc
+	@$(call judge,lsc_regmap_header,default,$@,[ "$$(cat $(LSC_SW_OUT)/build.rc)" = 0 ] && [ -s $(LSC_SW_OUT)/rtl.txt ] \
+		&& diff $(LSC_SW_OUT)/rtl.txt $(LSC_SW_OUT)/header.txt > $(LSC_SW_OUT)/diff.txt 2>&1,see $(LSC_SW_OUT))
+
+# lockstep comparator jf_lsc: lint, elaboration and the top-level tests, one
+# testbench build per shipped build
+LSC_TOP := jf_lsc
+LSC_RTL_F ?= rtl/jf_lsc.f
+LSC_CONFIGS := min default max
+LSC_PARAMS_min := LAG=1 STATE_WORDS=16 MISC_W=8 IN_W=1 STORE_DEPTH=4 MAX_READS=1
+LSC_PARAMS_default :=
+LSC_PARAMS_max := LAG=4 STATE_WORDS=64 MISC_W=128 IN_W=32 STORE_DEPTH=16 MAX_READS=8
+lsc_gparams = $(addprefix -G,$(LSC_PARAMS_$(1)))
+LSC_TB_TOP := jf_lsc_tb_top
+LSC_TESTS_LIST := dv/lsc/tests.list
+LSC_KNOWN_FAILURES := dv/lsc/known_failures.list
+LSC_CHECKERS_F := $(wildcard dv/lsc/checkers/checkers.f)
+
+LSC_LINT_TARGETS := $(addprefix lint-lsc-,$(LSC_CONFIGS))
+LSC_ELAB_TARGETS := $(addprefix elab-lsc-,$(LSC_CONFIGS))
+.PHONY: lint-lsc elab-lsc test-lsc $(LSC_LINT_TARGETS) $(LSC_ELAB_TARGETS)
+
+lint: lint-lsc
+elab: elab-lsc
+lint-lsc: $(LSC_LINT_TARGETS)
+elab-lsc: $(LSC_ELAB_TARGETS)
+
+$(LSC_LINT_TARGETS): lint-lsc-%:
+	$(VERILATOR) --lint-only -Wall --default-language 1364-2005 --top-module $(LSC_TOP) $(LINT_WAIVERS) \
+		-F $(LSC_RTL_F) $(call lsc_gparams,$*)
+	$(SLANG) -q -Wextra -Werror --std 1364-2005 --top $(LSC_TOP) -F $(LSC_RTL_F) $(call lsc_gparams,$*)
+	@echo "lint lsc $*: clean"
+
+# the checks of syn/elab.ys on the jf_lsc hierarchy
+LSC_ELAB_SCRIPT := hierarchy -check -top $(LSC_TOP); proc; check -assert -noinit -nolatches; \
+	select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$_DLATCH_* t:$$_DLATCHSR_*; scc -select; \
+	select -assert-none %
+
+$(LSC_ELAB_TARGETS): elab-lsc-%:
+	@mkdir -p $(OUT)/elab
+	@$(YOSYS) -q -l $(OUT)/elab/lsc_$*.log \
+		-p 'read_slang --top $(LSC_TOP) -F $(LSC_RTL_F) $(call lsc_gparams,$*); $(LSC_ELAB_SCRIPT)' \
+		|| { grep -E '^(Warning|ERROR)' $(OUT)/elab/lsc_$*.log | head -40; echo "elab lsc $*: FAILED, see $(OUT)/elab/lsc_$*.log"; exit 1; }
+	@echo "elab lsc $*: no latch, combinational loop, undriven or multiply driven net"
+
+# one result per test and build, from "<name> <configs>" lines, named lsc_<name>
+LSC_TOP_RESULTS := $(shell awk '!/^[ \t]*(\#|$$)/ { n = split($$2, c, ","); \
+	for (i = 1; i <= n; i++) print "$(RESULTS)/lsc/" c[i] "/lsc_" $$1 ".res" }' $(LSC_TESTS_LIST) 2>/dev/null)
+ALL_RESULTS += $(LSC_TOP_RESULTS)
+test-runs: $(LSC_TOP_RESULTS)
+test-lsc: $(LSC_TOP_RESULTS)
+
+LSC_TB_BINARIES := $(foreach config,$(LSC_CONFIGS),$(OUT)/lsc_tb/$(config)/V$(LSC_TB_TOP))
+$(LSC_TB_BINARIES): $(OUT)/lsc_tb/%/V$(LSC_TB_TOP): $(SIM_SOURCES)
+	@rm -rf $(@D); mkdir -p $(@D)
+	@echo "build lsc tb $*"
+	@$(VERILATOR_SIM) --top-module $(LSC_TB_TOP) -Mdir $(@D) -F dv/lsc/tb/tb.f -F $(LSC_RTL_F) \
+		$(addprefix -F ,$(LSC_CHECKERS_F)) $(call lsc_gparams,$*) > $(@D)/build.log 2>&1 \
+		|| { echo "build lsc tb $*: FAILED, see $(@D)/build.log"; rm -f $@; }
+
+# a known failure of jf_lsc is listed in its own file
+define lsc_top_rules
+$(RESULTS)/lsc/$(1)/lsc_%.res: KNOWN_FAILURES := $(LSC_KNOWN_FAILURES)
+$(RESULTS)/lsc/$(1)/lsc_%.res: $(OUT)/lsc_tb/$(1)/V$(LSC_TB_TOP)
+	@mkdir -p $$(@D)
+	@if [ -x $$< ]; then \
+		timeout $(TEST_TIMEOUT) $$< +TEST=$$* $(SIM_ARGS) > $$(@D)/$$*.log 2>&1; \
+		echo $$$$? > $$(@D)/$$*.rc; \
+	else echo "testbench did not build, see $$(<D)/build.log" > $$(@D)/$$*.log; echo 1 > $$(@D)/$$*.rc; fi
+	@$$(call judge,lsc_$$*,$(1),$$@,[ "$$$$(cat $$(@D)/$$*.rc)" = 0 ] && grep -q -x 'PASS $$*' $$(@D)/$$*.log,$$(@D)/$$*.log)
+endef
+$(foreach config,$(LSC_CONFIGS),$(eval $(call lsc_top_rules,$(config))))
+
+$(RESULTS)/lsc/%.res:
+	@mkdir -p $(@D)
+	@echo "FAIL $(notdir $*) $(patsubst %/,%,$(dir $*)) (no such build)" | tee $@
+
+# jf_lsc end to end with Jackfish-FCU: jf_lsc in its default build beside the
+# FCU build named in dv/lsc/e2e/tests.list, each block on its own clock. The
+# FCU's files that jf_lsc shares are compiled once. Known failures are listed
+# with those of jf_lsc.
+LSC_E2E_TOP := jf_lsc_e2e_top
+LSC_E2E_TESTS_LIST := dv/lsc/e2e/tests.list
+LSC_E2E_CONFIGS := fcu_min fcu_pairs2
+LSC_E2E_PARAMS_fcu_min := NUM_FAULTS=16 NUM_PAIRS=1 LOG_DEPTH=8
+LSC_E2E_PARAMS_fcu_pairs2 := NUM_FAULTS=16 NUM_PAIRS=2 LOG_DEPTH=8
+rtl_list = $(addprefix $(dir $(1)),$(filter-out +%,$(shell cat $(1) 2>/dev/null)))
+LSC_E2E_FCU_FILES := $(filter-out $(call rtl_list,$(LSC_RTL_F)),$(call rtl_list,rtl/jf_fcu.f))
+
+LSC_E2E_RESULTS := $(shell awk '!/^[ \t]*(\#|$$)/ { n = split($$2, c, ","); \
+	for (i = 1; i <= n; i++) print "$(RESULTS)/lsc_e2e/" c[i] "/lsc_" $$1 ".res" }' $(LSC_E2E_TESTS_LIST) 2>/dev/null)
+ALL_RESULTS += $(LSC_E2E_RESULTS)
+test-runs: $(LSC_E2E_RESULTS)
+test-lsc: $(LSC_E2E_RESULTS)
+
+LSC_E2E_BINARIES := $(foreach config,$(LSC_E2E_CONFIGS),$(OUT)/lsc_e2e/$(config)/V$(LSC_E2E_TOP))
+$(LSC_E2E_BINARIES): $(OUT)/lsc_e2e/%/V$(LSC_E2E_TOP): $(SIM_SOURCES)
+	@rm -rf $(@D); mkdir -p $(@D)
+	@echo "build lsc e2e $*"
+	@$(VERILATOR_SIM) --timescale 1ps/1fs --top-module $(LSC_E2E_TOP) -Mdir $(@D) -F dv/lsc/e2e/e2e.f \
+		-F $(LSC_RTL_F) $(LSC_E2E_FCU_FILES) $(addprefix -G,$(LSC_E2E_PARAMS_$*)) > $(@D)/build.log 2>&1 \
+		|| { echo "build lsc e2e $*: FAILED, see $(@D)/build.log"; rm -f $@; }
+
+define lsc_e2e_rules
+$(RESULTS)/lsc_e2e/$(1)/lsc_%.res: KNOWN_FAILURES := $(LSC_KNOWN_FAILURES)
+$(RESULTS)/lsc_e2e/$(1)/lsc_%.res: $(OUT)/lsc_e2e/$(1)/V$(LSC_E2E_TOP)
+	@mkdir -p $$(@D)
+	@if [ -x $$< ]; then \
+		timeout $(TEST_TIMEOUT) $$< +TEST=$$* $(SIM_ARGS) > $$(@D)/$$*.log 2>&1; \
+		echo $$$$? > $$(@D)/$$*.rc; \
+	else echo "testbench did not build, see $$(<D)/build.log" > $$(@D)/$$*.log; echo 1 > $$(@D)/$$*.rc; fi
+	@$$(call judge,lsc_$$*,$(1),$$@,[ "$$$$(cat $$(@D)/$$*.rc)" = 0 ] && grep -q -x 'PASS $$*' $$(@D)/$$*.log,$$(@D)/$$*.log)
+endef
+$(foreach config,$(LSC_E2E_CONFIGS),$(eval $(call lsc_e2e_rules,$(config))))
+
+$(RESULTS)/lsc_e2e/%.res:
+	@mkdir -p $(@D)
+	@echo "FAIL $(notdir $*) $(patsubst %/,%,$(dir $*)) (no such build)" | tee $@
+
 # later checks
 
 # RTL line and branch coverage and the test plan's cover points, merged over
 # the runs of make test named above, see dv/coverage
 COVERAGE_RUNS := $(foreach config,$(COVERAGE_CONFIGS),$(foreach result,$(filter $(RESULTS)/top/$(config)/%,$(TOP_RESULTS)), \
 		$(result)=$(result:.res=.dat))) \
-	$(foreach unit,$(UNITS),$(foreach config,$(UNIT_CONFIGS_$(unit)), \
+	$(foreach unit,$(COVERAGE_UNITS),$(foreach config,$(UNIT_CONFIGS_$(unit)), \
 		$(RESULTS)/unit/$(config)/$(unit).res=$(OUT)/unit/$(unit)/$(config)/coverage.dat))
 
 coverage: test
@@ -223,6 +366,7 @@ coverage: test
 MUTANT_JOBS ?= $(NPROC)
 mutants:
 	@BUILD=$(OUT)/mutants JOBS=$(MUTANT_JOBS) dv/mutants/run.sh
+	@TABLE=dv/mutants/lsc_mutants.tsv BUILD=$(OUT)/mutants-lsc JOBS=$(MUTANT_JOBS) dv/mutants/run.sh
 
 # SymbiYosys proofs at small sizes, see dv/formal
 formal:
@@ -230,18 +374,24 @@ formal:
 
 # upset campaign on the default build, outside CI, see dv/campaign
 # CAMPAIGN_WEIBULL holds the shape, the scale and its unit (cycles or ns) of
-# the fault durations in section 6-2 of "Experimental Assessment of Fault
-# Coverage for Fault-Tolerant High-Performance Processors". The target stops
-# until they are given.
-CAMPAIGN_WEIBULL ?=
+# the upset durations. The project's values are shape 0.8 and a scale of one
+# clock period, and campaign-long runs the same sites and upset cycles with a
+# scale of four periods.
+CAMPAIGN_WEIBULL ?= 0.8 1 cycles
+CAMPAIGN_LONG_WEIBULL ?= 0.8 4 cycles
 CAMPAIGN_SYNTH ?= /tmp/jf_campaign_synth
 CAMPAIGN_JOBS ?= 3
+CAMPAIGN = CAMPAIGN_SYNTH=$(CAMPAIGN_SYNTH) RTL_F=$(abspath $(RTL_F)) MACRO_MODEL=$(abspath $(MACRO_MODEL)) \
+	PARAMS="$(PARAMS_default)" RUNS=2000 SEED=20240611 JOBS=$(CAMPAIGN_JOBS) SIM_JOBS=$(SIM_JOBS) \
+	VERILATOR=$(VERILATOR) dv/campaign/run.sh
+
+.PHONY: campaign-long
 
 campaign:
-	@CAMPAIGN_OUT=$(OUT)/campaign CAMPAIGN_SYNTH=$(CAMPAIGN_SYNTH) RTL_F=$(abspath $(RTL_F)) \
-		MACRO_MODEL=$(abspath $(MACRO_MODEL)) PARAMS="$(PARAMS_default)" WEIBULL="$(CAMPAIGN_WEIBULL)" \
-		RUNS=2000 SEED=20240611 JOBS=$(CAMPAIGN_JOBS) SIM_JOBS=$(SIM_JOBS) VERILATOR=$(VERILATOR) \
-		dv/campaign/run.sh
+	@CAMPAIGN_OUT=$(OUT)/campaign WEIBULL="$(CAMPAIGN_WEIBULL)" $(CAMPAIGN)
+
+campaign-long:
+	@CAMPAIGN_OUT=$(OUT)/campaign-long WEIBULL="$(CAMPAIGN_LONG_WEIBULL)" $(CAMPAIGN)
 
 # synthesis and layout, outside CI
 

@@ -35,7 +35,16 @@ declare -A params=(
   [log/min]="NUM_FAULTS=16 LOG_DEPTH=8"
   [log/default]="NUM_FAULTS=256 LOG_DEPTH=32"
   [log/max]="NUM_FAULTS=512 LOG_DEPTH=64"
+  [lsc/min]="LAG=1 STATE_WORDS=16 MISC_W=8 IN_W=1 STORE_DEPTH=4 MAX_READS=1"
+  [lsc/default]="LAG=2"
+  [lsc/max]="LAG=4 STATE_WORDS=64 MISC_W=128 IN_W=32 STORE_DEPTH=16 MAX_READS=8"
+  [lsc_bus/min]="STORE_DEPTH=4 MAX_READS=1 LAG=1 RETIRE_DIST=2"
+  [lsc_bus/default]="STORE_DEPTH=8 MAX_READS=4 LAG=2 RETIRE_DIST=2"
+  [lsc_bus/max]="STORE_DEPTH=16 MAX_READS=8 LAG=4 RETIRE_DIST=2"
 )
+
+# benches whose tests are named, one per run
+named() { [ "$1" = top ] || [ "$1" = lsc ]; }
 
 row() { awk -F '\t' -v id="$1" '$1 == id' "$table"; }
 
@@ -53,14 +62,21 @@ split_test() {
   [ "$name" = "$rest" ] && name=
 }
 
-top_of() { if [ "$1" = top ]; then echo jf_tb_top; else echo "jf_${1}_tb"; fi; }
+top_of() {
+  case $1 in
+    top) echo jf_tb_top ;;
+    lsc) echo jf_lsc_tb_top ;;
+    *) echo "jf_${1}_tb" ;;
+  esac
+}
 
 sources_of() {
-  if [ "$1" = top ]; then
-    echo -F dv/tb/tb.f -F rtl/jf_fcu.f -F dv/checkers/checkers.f dv/models/fakeregfile_64x64.v
-  else
-    echo -F "dv/unit/$1/tb.f"
-  fi
+  case $1 in
+    top) echo -F dv/tb/tb.f -F rtl/jf_fcu.f -F dv/checkers/checkers.f dv/models/fakeregfile_64x64.v ;;
+    lsc) echo -F dv/lsc/tb/tb.f -F rtl/jf_lsc.f -F dv/lsc/checkers/checkers.f ;;
+    lsc_bus) echo -F dv/lsc/unit/bus/tb.f ;;
+    *) echo -F "dv/unit/$1/tb.f" ;;
+  esac
 }
 
 # build in $1 (holding rtl and dv) for bench $2 and build $3
@@ -78,8 +94,8 @@ run_in() {
   local dir=$1 bench=$2 name=$3 log=$4 top rc=0
   top=$(top_of "$bench")
   (cd "$dir" && timeout "$limit" "obj/V$top" ${name:++TEST=$name} "${sim_args[@]}") > "$log" 2>&1 || rc=$?
-  if [ $rc -eq 0 ] && { { [ "$bench" = top ] && grep -q -x "PASS $name" "$log"; } ||
-    { [ "$bench" != top ] && grep -q -E "^$top: [1-9][0-9]* passed, 0 failed$" "$log"; }; }; then
+  if [ $rc -eq 0 ] && { { named "$bench" && grep -q -x "PASS $name" "$log"; } ||
+    { ! named "$bench" && grep -q -E "^$top: [1-9][0-9]* passed, 0 failed$" "$log"; }; }; then
     echo PASS
   elif [ $rc -eq 124 ]; then
     echo TIMEOUT
@@ -132,7 +148,7 @@ one() {
     return
   fi
   split_test "$test"
-  if [ "$bench" != eqy ] && { [ -z "${params[$bench/$config]:-}" ] || { [ "$bench" = top ] && [ -z "$name" ]; }; }; then
+  if [ "$bench" != eqy ] && { [ -z "${params[$bench/$config]:-}" ] || { named "$bench" && [ -z "$name" ]; }; }; then
     report NO-TEST "no test named"
     return
   fi
@@ -262,7 +278,7 @@ done
 
 # unmutated builds first, with a verdict on every test named
 mapfile -t keys < <(for id in "${ids[@]}"; do row "$id"; done |
-  awk -F '\t' '$8 ~ /^(top|log|rollback)\// { split($8, part, "/"); print part[1] "/" part[2] }' | sort -u)
+  awk -F '\t' '$8 ~ /^(top|log|rollback|lsc|lsc_bus)\// { split($8, part, "/"); print part[1] "/" part[2] }' | sort -u)
 given_jobs=${BUILD_JOBS:-}
 if [ ${#keys[@]} -gt 0 ]; then
   export BUILD_JOBS=${given_jobs:-$(share_cores ${#keys[@]})}
