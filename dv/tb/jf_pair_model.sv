@@ -12,7 +12,7 @@ module jf_pair_model #(
 
   longint sample = 0;
   bit last_req = 0;
-  bit [3:0] ack_history = '0;
+  bit [4:0] ack_history = '0;
   longint reset_sample = 0;
   longint ack_at = -1;
   longint drop_at = -1;
@@ -50,13 +50,13 @@ module jf_pair_model #(
   always @(posedge clk) begin
     sample ++;
     if (!rst_n) reset_sample = sample;
-    ack_history = {ack_history[2:0], ack};
+    ack_history = {ack_history[3:0], ack};
 
     if (req && !last_req && rst_n) begin
       pair_requests[ID]++;
       pair_req_rise_edge[ID] = edge_num;
-      if (ack_history[3] && sample - reset_sample > 5)
-        tb_error($sformatf("pair %0d: rb_req_o rose while rb_ack_i was high two edges before", ID));
+      if (ack_history[4] && sample - reset_sample > 6)
+        tb_error($sformatf("pair %0d: rb_req_o rose while rb_ack_i was high three edges before", ID));
     end
 
     if (req && !ack && !pair_cfg[ID].never_ack && ack_at < 0) ack_at = sample + latency();

@@ -120,9 +120,9 @@ module jf_pmic (
         if (run < longint'(min_now))
           tb_error($sformatf("pmic: pin released after %0d cycles low, minimum %0d", run, min_now));
         if (need_rise) tb_error("pmic: pin released without an acknowledge since its fall");
-        else if (sample - ack_rise_sample < 5)
+        else if (sample - ack_rise_sample < 6)
           tb_error($sformatf(
-                   "pmic: pin released %0d cycles after the acknowledge rose, at least 5 needed",
+                   "pmic: pin released %0d cycles after the acknowledge rose, at least 6 needed",
                    sample - ack_rise_sample));
         in_assert = 0;
         need_rise = 0;

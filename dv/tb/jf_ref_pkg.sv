@@ -6,7 +6,8 @@ package jf_ref_pkg;
   // size limits
   localparam int MAX_FAULTS = 512;
   localparam int MAX_PAIRS = 8;
-  localparam int NUM_INTERNAL = 7;
+  localparam int NUM_INTERNAL = 9;
+  localparam int MAX_ACKS = MAX_PAIRS + 2;
   localparam int NUM_PROFILES = 4;
   localparam int QUEUE_DEPTH = 2;
 
@@ -47,6 +48,8 @@ package jf_ref_pkg;
   localparam int INT_PAIR_PARITY = 4;
   localparam int INT_LOG_PARITY = 5;
   localparam int INT_VOTE = 6;
+  localparam int INT_FAULT_SYNC = 7;
+  localparam int INT_ACK_SYNC = 8;
 
   // event bits
   localparam int EV_INTERRUPT = 0;
@@ -153,6 +156,28 @@ package jf_ref_pkg;
     endcase
   endfunction
 
+  // synchronizer flops a test may force, fault lines then acknowledges
+  typedef enum int {
+    SYNC_LINE_A1,
+    SYNC_LINE_A2,
+    SYNC_LINE_B1,
+    SYNC_LINE_B2,
+    SYNC_ACK_A1,
+    SYNC_ACK_A2,
+    SYNC_ACK_B1,
+    SYNC_ACK_B2,
+    SYNC_ACK_HELD_A,
+    SYNC_ACK_HELD_B,
+    SYNC_FLOPS
+  } sync_flop_e;
+
+  typedef struct {
+    sync_flop_e flop;
+    int index;
+    bit value;
+    int unsigned cycles;
+  } sync_force_t;
+
   // one pair sequencer
   typedef struct packed {
     bit [2:0]  state;
@@ -161,6 +186,7 @@ package jf_ref_pkg;
     bit [23:0] handshake_count;
     bit [23:0] window_count;
     bit        req;
+    bit        isolate;
   } pair_t;
 
   // one log entry
@@ -269,8 +295,11 @@ package jf_ref_pkg;
     bit [MAX_FAULTS-1:0] enabled;
 
     // input stage
-    bit [MAX_FAULTS-1:0] sync1;
-    bit [MAX_FAULTS-1:0] sync2;
+    bit [MAX_FAULTS-1:0] sync1_a;
+    bit [MAX_FAULTS-1:0] sync2_a;
+    bit [MAX_FAULTS-1:0] sync1_b;
+    bit [MAX_FAULTS-1:0] sync2_b;
+    bit [MAX_FAULTS-1:0] sync_differed;
     bit [MAX_FAULTS-1:0] level;
     bit [3:0] filter_count[MAX_FAULTS];
     bit [MAX_FAULTS-1:0] gated;
@@ -287,13 +316,23 @@ package jf_ref_pkg;
     bit [MAX_PAIRS-1:0] rec_occ;
     bit [MAX_PAIRS-1:0] rec_level;
 
-    // acknowledge synchronizers
-    bit [MAX_PAIRS-1:0] rb_ack_sync1;
+    // acknowledge synchronizers, bit k below pair_count is rb_ack_i[k], then rst_ack_i, err_ack_i
+    bit [MAX_ACKS-1:0] ack_mask;
+    bit [MAX_ACKS-1:0] ack1_a;
+    bit [MAX_ACKS-1:0] ack2_a;
+    bit [MAX_ACKS-1:0] ack1_b;
+    bit [MAX_ACKS-1:0] ack2_b;
+    bit [MAX_ACKS-1:0] ack_differed;
+    bit [MAX_ACKS-1:0] ack_held_a;
+    bit [MAX_ACKS-1:0] ack_held_b;
+    bit [MAX_ACKS-1:0] ack_level;
+    bit [MAX_ACKS-1:0] ack_level_before;
     bit [MAX_PAIRS-1:0] rb_ack_s;
-    bit rst_ack_sync1;
     bit rst_ack_s;
-    bit err_ack_sync1;
     bit err_ack_s;
+
+    // synchronizer flops held at a forced value
+    sync_force_t forces[$];
 
     // self-checking core
     copy_t copies[2];
@@ -312,10 +351,18 @@ package jf_ref_pkg;
     bit [NUM_INTERNAL-1:0] detect_before;
     bit [NUM_INTERNAL-1:0] intfault;
     bit ctrl_parity_flipped;
+
+    // register file command flops set by an upset, acting on the next edge
+    bit upset_write;
+    bit [11:0] upset_write_addr;
+    bit [31:0] upset_write_data;
+    bit upset_violation;
+    bit upset_unlock;
+    bit [NUM_PROFILES-1:0] upset_restart;
+
     int unsigned forced_cycles[NUM_INTERNAL];
     int forced_word_bit[$];
     bit [11:0] forced_word_addr[$];
-    bit [NUM_INTERNAL-1:0] forced_until_pop;
 
     // events and interrupt
     bit [8:0] events;
@@ -325,6 +372,14 @@ package jf_ref_pkg;
     jf_ref_vector queue[$];
     entry_t fifo[$];
     bit fifo_stamp_error[$];
+    int unsigned fifo_serial[$];
+    longint fifo_written_edge[$];
+    int fifo_store_flip[$];
+    longint fifo_store_flip_edge[$];
+    int unsigned fifo_phantom;
+    int unsigned entries_dropped;
+    int store_read_flip;
+    bit store_read_bypass;
     bit [31:0] overflow_count;
     int unsigned overflow_pipe[3];
     bit overflow_added;
@@ -348,6 +403,8 @@ package jf_ref_pkg;
       fault_words = (fault_count + 31) / 32;
       fault_mask = '0;
       for (int i = 0; i < fault_count; i++) fault_mask[i] = 1'b1;
+      ack_mask = '0;
+      for (int k = 0; k < pair_count + 2; k++) ack_mask[k] = 1'b1;
       async_reset();
     endfunction
 
@@ -392,8 +449,11 @@ package jf_ref_pkg;
       level_mode = fault_mask;
       enabled = fault_mask;
 
-      sync1 = '0;
-      sync2 = '0;
+      sync1_a = '0;
+      sync2_a = '0;
+      sync1_b = '0;
+      sync2_b = '0;
+      sync_differed = '0;
       level = '0;
       gated = '0;
       occ = '0;
@@ -404,12 +464,17 @@ package jf_ref_pkg;
       rec_occ = '0;
       rec_level = '0;
 
-      rb_ack_sync1 = '0;
-      rb_ack_s = '0;
-      rst_ack_sync1 = 1'b0;
-      rst_ack_s = 1'b0;
-      err_ack_sync1 = 1'b0;
-      err_ack_s = 1'b0;
+      ack1_a = '0;
+      ack2_a = '0;
+      ack1_b = '0;
+      ack2_b = '0;
+      ack_differed = '0;
+      ack_held_a = '0;
+      ack_held_b = '0;
+      ack_level = '0;
+      ack_level_before = '0;
+      split_ack_level();
+      forces.delete();
 
       for (int c = 0; c < 2; c++) begin
         copies[c] = '0;
@@ -433,7 +498,12 @@ package jf_ref_pkg;
       for (int b = 0; b < NUM_INTERNAL; b++) forced_cycles[b] = 0;
       forced_word_bit.delete();
       forced_word_addr.delete();
-      forced_until_pop = '0;
+      upset_write = 1'b0;
+      upset_write_addr = '0;
+      upset_write_data = '0;
+      upset_violation = 1'b0;
+      upset_unlock = 1'b0;
+      upset_restart = '0;
 
       events = '0;
       irq = 1'b0;
@@ -442,6 +512,14 @@ package jf_ref_pkg;
       queue.delete();
       fifo.delete();
       fifo_stamp_error.delete();
+      fifo_serial.delete();
+      fifo_written_edge.delete();
+      fifo_store_flip.delete();
+      fifo_store_flip_edge.delete();
+      fifo_phantom = 0;
+      entries_dropped = 0;
+      store_read_flip = -1;
+      store_read_bypass = 1'b0;
       overflow_count = '0;
       for (int s = 0; s < 3; s++) overflow_pipe[s] = 0;
       overflow_added = 1'b0;
@@ -477,8 +555,13 @@ package jf_ref_pkg;
       return severity;
     endfunction
 
+    // code 7 is no state and counts as FAILED
+    function bit pair_failed(int p);
+      return pairs[p].state == PAIR_FAILED || pairs[p].state == 3'd7;
+    endfunction
+
     function bit nospare();
-      for (int p = 0; p < pair_count; p++) if (pairs[p].state == PAIR_FAILED) return 1'b1;
+      for (int p = 0; p < pair_count; p++) if (pair_failed(p)) return 1'b1;
       return 1'b0;
     endfunction
 
@@ -487,8 +570,8 @@ package jf_ref_pkg;
       bit isolated = 1'b0;
       bit episode = 1'b0;
       for (int p = 0; p < pair_count; p++) begin
-        if (pairs[p].state == PAIR_FAILED) failed = 1'b1;
-        if (pairs[p].state == PAIR_ISOLATED) isolated = 1'b1;
+        if (pair_failed(p)) failed = 1'b1;
+        if (pairs[p].isolate) isolated = 1'b1;
         if (pairs[p].state >= PAIR_RB_WAIT && pairs[p].state <= PAIR_OBSERVE) episode = 1'b1;
       end
       if (failed) return GLOBAL_SAFE_FAILURE;
@@ -595,7 +678,7 @@ package jf_ref_pkg;
         ADDR_LOCK: word[0] = lock;
         ADDR_EVENTS: word[8:0] = events;
         ADDR_EVENT_EN: word[8:0] = event_enable;
-        ADDR_INTFAULT: word[6:0] = intfault;
+        ADDR_INTFAULT: word[NUM_INTERNAL-1:0] = intfault;
         ADDR_STATE: begin
           word[0] = copies[0].fatal;
           word[1] = copies[0].asserted;
@@ -610,7 +693,7 @@ package jf_ref_pkg;
         end
         ADDR_PAIR_STATE: for (int p = 0; p < pair_count; p++) word[4*p+:3] = pairs[p].state;
         ADDR_PAIR_ATTEMPT: for (int p = 0; p < pair_count; p++) word[4*p+:3] = pairs[p].attempt;
-        ADDR_LOG_STATUS: word[6:0] = 7'(fifo.size());
+        ADDR_LOG_STATUS: word[6:0] = 7'(log_total());
         ADDR_LOG_OVERFLOW: word = overflow_count;
         ADDR_LOG_HEAD:
         if (fifo.size() > 0) word = entry_word(1'b1, fifo[0].index, fifo[0].sev, fifo[0].esc);
@@ -649,7 +732,7 @@ package jf_ref_pkg;
 
     function bit [7:0] isolate_vector();
       bit [7:0] vector_bits = '0;
-      for (int p = 0; p < pair_count; p++) vector_bits[p] = pairs[p].state == PAIR_ISOLATED;
+      for (int p = 0; p < pair_count; p++) vector_bits[p] = pairs[p].isolate;
       return vector_bits;
     endfunction
 
@@ -845,6 +928,62 @@ package jf_ref_pkg;
       rst_req = copies[0].rst_req;
     endfunction
 
+    // levels seen by the units
+    function void split_ack_level();
+      rb_ack_s = '0;
+      for (int p = 0; p < pair_count; p++) rb_ack_s[p] = ack_level[p];
+      rst_ack_s = ack_level[pair_count];
+      err_ack_s = ack_level[pair_count+1];
+    endfunction
+
+    // the level moves only in a cycle in which both held copies agree
+    function void settle_ack_level();
+      bit [MAX_ACKS-1:0] agree = ~(ack_held_a ^ ack_held_b);
+      ack_level = ((agree & ack_held_a) | (~agree & ack_level_before)) & ack_mask;
+      split_ack_level();
+    endfunction
+
+    function void set_sync_flop(sync_flop_e flop, int index, bit value);
+      case (flop)
+        SYNC_LINE_A1: sync1_a[index] = value;
+        SYNC_LINE_A2: sync2_a[index] = value;
+        SYNC_LINE_B1: sync1_b[index] = value;
+        SYNC_LINE_B2: sync2_b[index] = value;
+        SYNC_ACK_A1: ack1_a[index] = value;
+        SYNC_ACK_A2: ack2_a[index] = value;
+        SYNC_ACK_B1: ack1_b[index] = value;
+        SYNC_ACK_B2: ack2_b[index] = value;
+        SYNC_ACK_HELD_A: ack_held_a[index] = value;
+        SYNC_ACK_HELD_B: ack_held_b[index] = value;
+        default: ;
+      endcase
+    endfunction
+
+    // Called between the edges of cycle a, the flop reads value in cycles a to a + cycles - 1
+    // and follows its own equation again from the edge after.
+    function void force_sync(sync_flop_e flop, int index, bit value, int unsigned cycles);
+      sync_force_t hold;
+      if (cycles == 0) return;
+      set_sync_flop(flop, index, value);
+      if (flop == SYNC_ACK_HELD_A || flop == SYNC_ACK_HELD_B) settle_ack_level();
+      if (cycles > 1) begin
+        hold.flop = flop;
+        hold.index = index;
+        hold.value = value;
+        hold.cycles = cycles - 1;
+        forces.push_back(hold);
+      end
+    endfunction
+
+    // forced flops overrule what they loaded on this edge
+    function void apply_forces();
+      for (int f = forces.size() - 1; f >= 0; f--) begin
+        set_sync_flop(forces[f].flop, forces[f].index, forces[f].value);
+        forces[f].cycles--;
+        if (forces[f].cycles == 0) forces.delete(f);
+      end
+    endfunction
+
     // start of a rollback attempt
     function void start_rollback(ref pair_t next, input bit ack);
       next.recur = 1'b0;
@@ -868,7 +1007,7 @@ package jf_ref_pkg;
       bit done_any = 1'b0;
       bit isolated_any = 1'b0;
 
-      for (int p = 0; p < pair_count; p++) if (pairs[p].state == PAIR_ISOLATED) isolated_before++;
+      for (int p = 0; p < pair_count; p++) if (pairs[p].isolate) isolated_before++;
 
       for (int p = 0; p < pair_count; p++) begin
         next = pairs[p];
@@ -940,6 +1079,21 @@ package jf_ref_pkg;
             next.state = PAIR_FAILED;
           end
         end
+
+        // code 7 ignores its requests and fails
+        if (pairs[p].state == 3'd7) next.state = PAIR_FAILED;
+
+        // fields the new state does not use, and the output flops
+        if (next.state < PAIR_RB_WAIT || next.state > PAIR_RB_DROP) begin
+          next.recur = 1'b0;
+          next.handshake_count = '0;
+        end
+        if (next.state != PAIR_OBSERVE) next.window_count = '0;
+        if (next.state == PAIR_ACTIVE || next.state == PAIR_ISOLATED || next.state == PAIR_FAILED)
+          next.attempt = '0;
+        next.req = next.state == PAIR_RB_REQ;
+        next.isolate = next.state == PAIR_ISOLATED ||
+            (next.state == PAIR_FAILED && pairs[p].isolate);
         pairs[p] = next;
       end
 
@@ -957,7 +1111,7 @@ package jf_ref_pkg;
       rst_req = copies[0].rst_req;
       for (int p = 0; p < MAX_PAIRS; p++) begin
         rb_req[p] = (p < pair_count) && pairs[p].req;
-        pair_isolate[p] = (p < pair_count) && pairs[p].state == PAIR_ISOLATED;
+        pair_isolate[p] = (p < pair_count) && pairs[p].isolate;
       end
     endfunction
 
@@ -1017,10 +1171,121 @@ package jf_ref_pkg;
       occurrences_total++;
     endfunction
 
-    // a corrupted FIFO head entry is read until software pops it
+    // a corrupted FIFO head entry is read until software pops it, an empty head reloads
     function void internal_detect_head_next(int bit_index);
       if (bit_index <= INT_MISMATCH || bit_index >= NUM_INTERNAL) return;
-      forced_until_pop[bit_index] = 1'b1;
+      if (fifo.size() == 0) internal_detect_next(bit_index);
+      else fifo_stamp_error[0] = 1'b1;
+    endfunction
+
+    // bit of a 78-bit log entry word: index, severity, escalated, timestamp, parity
+    static function entry_t flip_entry(entry_t entry, int bit_index);
+      entry_t flipped = entry;
+      if (bit_index < 10) flipped.index[bit_index] = !entry.index[bit_index];
+      else if (bit_index < 12) flipped.sev[bit_index-10] = !entry.sev[bit_index-10];
+      else if (bit_index == 12) flipped.esc = !entry.esc;
+      else if (bit_index < 77) flipped.ts[bit_index-13] = !entry.ts[bit_index-13];
+      return flipped;
+    endfunction
+
+    function void fifo_push(entry_t entry, bit error);
+      fifo.push_back(entry);
+      fifo_stamp_error.push_back(error);
+      fifo_serial.push_back(entries_written);
+      fifo_written_edge.push_back(now);
+      fifo_store_flip.push_back(-1);
+      fifo_store_flip_edge.push_back(0);
+      entries_written++;
+    endfunction
+
+    function void fifo_pop_front();
+      void'(fifo.pop_front());
+      void'(fifo_stamp_error.pop_front());
+      void'(fifo_serial.pop_front());
+      void'(fifo_written_edge.pop_front());
+      void'(fifo_store_flip.pop_front());
+      void'(fifo_store_flip_edge.pop_front());
+    endfunction
+
+    function void fifo_pop_back();
+      void'(fifo.pop_back());
+      void'(fifo_stamp_error.pop_back());
+      void'(fifo_serial.pop_back());
+      void'(fifo_written_edge.pop_back());
+      void'(fifo_store_flip.pop_back());
+      void'(fifo_store_flip_edge.pop_back());
+    endfunction
+
+    function int log_total();
+      return fifo.size() + int'(fifo_phantom);
+    endfunction
+
+    // Places 0 and 1 are registers, read until the entry leaves them. With fewer entries the
+    // register reloads on the next edge, so the report lasts one cycle and changes nothing.
+    function void upset_log_place(int place, int bit_index);
+      if (place >= fifo.size()) begin
+        internal_detect_next(INT_LOG_PARITY);
+        return;
+      end
+      fifo[place] = flip_entry(fifo[place], bit_index);
+      fifo_stamp_error[place] = 1'b1;
+    endfunction
+
+    // A store word is read only when its entry moves from place 2 to place 1, one cycle ahead
+    // through the read register, so a flip there is seen from a pop two edges later.
+    function void upset_store_word(int word, int bit_index);
+      for (int k = 2; k < fifo.size(); k++) begin
+        if (fifo_serial[k] % depth == word) begin
+          fifo_store_flip[k] = bit_index;
+          fifo_store_flip_edge[k] = now;
+        end
+      end
+    endfunction
+
+    // read register or bypass word, seen only by a pop on the next edge
+    function void upset_store_read(int bit_index, bit bypass);
+      store_read_flip = bit_index;
+      store_read_bypass = bypass;
+    endfunction
+
+    // the count adds places after the entries, or drops the newest entries
+    function void upset_log_count(int bit_index);
+      int total = log_total() ^ (1 << bit_index);
+      internal_detect_next(INT_LOG_PARITY);
+      while (fifo.size() > total) begin
+        fifo_pop_back();
+        entries_dropped++;
+      end
+      fifo_phantom = (total > fifo.size()) ? total - fifo.size() : 0;
+    endfunction
+
+    // a sum stage holding 0 gains 2^bit, added after the stages still ahead of it
+    function bit upset_overflow_stage(int stage, int bit_index);
+      internal_detect_next(INT_LOG_PARITY);
+      if (overflow_pipe[stage] != 0) return 1'b0;
+      overflow_pipe[stage] = 1 << bit_index;
+      return 1'b1;
+    endfunction
+
+    // a command flop acts as a write completing at the next edge
+    function void upset_command(bit [11:0] addr, bit [31:0] data);
+      upset_write = 1'b1;
+      upset_write_addr = addr;
+      upset_write_data = data;
+      internal_detect_next(INT_CFG_PARITY);
+    endfunction
+
+    // an upset in the setup cycle of a read is part of the value it returns
+    function void refresh_read();
+      if (read_stage == 1 && !read_error) read_value = peek(transfer_addr);
+    endfunction
+
+    // the request and isolate flops drive their outputs straight away
+    function void refresh_pair_outputs();
+      for (int p = 0; p < pair_count; p++) begin
+        rb_req[p] = pairs[p].req;
+        pair_isolate[p] = pairs[p].isolate;
+      end
     endfunction
 
     // A queued entry keeps its parity error until it leaves the queue. An empty slot is
@@ -1113,8 +1378,13 @@ package jf_ref_pkg;
       bit [31:0] next_rdata = '0;
       bit start_read = 1'b0;
       bit pin_setting_write = 1'b0;
+      bit extra_write;
+      bit [11:0] extra_addr;
+      bit [31:0] extra_data;
 
       bit [MAX_FAULTS-1:0] level_next;
+      bit [MAX_ACKS-1:0] ack_port;
+      bit [MAX_ACKS-1:0] ack_agree;
       bit [MAX_FAULTS-1:0] valid_occ;
       bit [MAX_FAULTS-1:0] held;
       bit fatal_req_next;
@@ -1137,6 +1407,7 @@ package jf_ref_pkg;
       bit cfg_bad;
 
       int fifo_before;
+      int real_before;
       int queue_before;
       int unsigned counted = 0;
       int unsigned added;
@@ -1204,6 +1475,19 @@ package jf_ref_pkg;
         end
       end
 
+      // command flops set by an upset act beside the completing write, the key sequence sees
+      // no write
+      extra_write = upset_write;
+      extra_addr = upset_write_addr;
+      extra_data = upset_write_data;
+      upset_write = 1'b0;
+      violation_now |= upset_violation;
+      upset_violation = 1'b0;
+      if (upset_unlock) lock = 1'b0;
+      upset_unlock = 1'b0;
+      profile_written |= upset_restart;
+      upset_restart = '0;
+
       // command pulses of the completing write
       ack_cmd = written && waddr == ADDR_ALARM_ACK;
       release_cmd = written && waddr == ADDR_ERR_RELEASE;
@@ -1218,6 +1502,16 @@ package jf_ref_pkg;
       status_clear &= fault_mask;
       if (written && in_array(waddr, ADDR_ESC_PROF0, NUM_PROFILES))
         profile_written[(int'(waddr)-int'(ADDR_ESC_PROF0))/4] = 1'b1;
+      if (extra_write) begin
+        ack_cmd |= extra_addr == ADDR_ALARM_ACK;
+        release_cmd |= extra_addr == ADDR_ERR_RELEASE;
+        pop_cmd |= extra_addr == ADDR_LOG_POP;
+        first_clear |= extra_addr == ADDR_FF_INFO;
+        overflow_clear |= extra_addr == ADDR_LOG_OVERFLOW;
+        test_mismatch |= extra_addr == ADDR_TEST && extra_data[0];
+        if (extra_addr == ADDR_EVENTS) event_clear |= extra_data[8:0];
+        if (extra_addr == ADDR_INTFAULT) intfault_clear |= extra_data[NUM_INTERNAL-1:0];
+      end
 
       // key sequence on every completed write, accepted or rejected
       if (busy_write) begin
@@ -1234,10 +1528,10 @@ package jf_ref_pkg;
       // filters
       level_next = level;
       for (int i = 0; i < fault_count; i++) begin
-        if (sync2[i] == level[i]) begin
+        if (sync2_a[i] != sync2_b[i] || sync2_a[i] == level[i]) begin
           filter_count[i] = '0;
         end else if (filter_count[i] >= filter_length[i]) begin
-          level_next[i]   = sync2[i];
+          level_next[i]   = sync2_a[i];
           filter_count[i] = '0;
         end else begin
           filter_count[i] = filter_count[i] + 4'd1;
@@ -1316,8 +1610,8 @@ package jf_ref_pkg;
       // voted acknowledge flag
       seen = (asserted_any != asserted_previous) ? 1'b0 : (seen || (err_ack_s && !ack_previous));
       asserted_previous = asserted_any;
-      // err_ack_s is still the synchronizer's reset value in cycle 0, so it is no sample
-      ack_previous = (now >= 2) ? err_ack_s : 1'b1;
+      // err_ack_s still holds reset values in cycles 0 and 1, so they are no samples
+      ack_previous = (now >= 3) ? err_ack_s : 1'b1;
 
       // internal-fault detectors
       cfg_bad = ctrl_parity_flipped;
@@ -1333,7 +1627,6 @@ package jf_ref_pkg;
         end
         for (int w = 0; w < forced_word_bit.size(); w++)
         if (forced_word_bit[w] == b) detect_next[b] = 1'b1;
-        if (forced_until_pop[b]) detect_next[b] = 1'b1;
       end
 
       // corrupted queue entries, and corrupted timestamps in the two oldest log places
@@ -1341,6 +1634,13 @@ package jf_ref_pkg;
       if (queue[q].held_error || queue[q].stamp_error) detect_next[INT_LOG_PARITY] = 1'b1;
       for (int p = 0; p < 2 && p < fifo_stamp_error.size(); p++)
       if (fifo_stamp_error[p]) detect_next[INT_LOG_PARITY] = 1'b1;
+      if (log_total() > depth) detect_next[INT_LOG_PARITY] = 1'b1;
+
+      // synchronizer chains apart on two cycles, or held copies apart
+      if ((sync_differed & (sync2_a ^ sync2_b) & enabled & fault_mask) != 0)
+        detect_next[INT_FAULT_SYNC] = 1'b1;
+      if ((((ack_differed & (ack2_a ^ ack2_b)) | (ack_held_a ^ ack_held_b)) & ack_mask) != 0)
+        detect_next[INT_ACK_SYNC] = 1'b1;
       intfault = detect | (intfault & ~intfault_clear);
 
       // rollback sequencers
@@ -1361,7 +1661,8 @@ package jf_ref_pkg;
       end
 
       // log drain, arrival and pop, fullness judged before the edge
-      fifo_before  = fifo.size();
+      fifo_before  = log_total();
+      real_before  = fifo.size();
       queue_before = queue.size();
       if (queue_before > 0) begin
         if (fifo_before >= depth) begin
@@ -1372,9 +1673,7 @@ package jf_ref_pkg;
           entry.sev = queue[0].code[0][1:0];
           entry.esc = queue[0].code[0][2];
           entry.ts = queue[0].ts;
-          fifo.push_back(entry);
-          fifo_stamp_error.push_back(queue[0].stamp_error);
-          entries_written++;
+          fifo_push(entry, queue[0].stamp_error);
           void'(queue[0].index.pop_front());
           void'(queue[0].code.pop_front());
           if (queue[0].size() == 0) void'(queue.pop_front());
@@ -1385,10 +1684,26 @@ package jf_ref_pkg;
         else counted += vector.size();
       end
       if (pop_cmd && fifo_before > 0) begin
-        void'(fifo.pop_front());
-        void'(fifo_stamp_error.pop_front());
-        forced_until_pop = '0;
+        if (fifo.size() > 0) begin
+          // place 2 moves up through the read register, or through the bypass word when it
+          // was written on the edge before
+          if (store_read_flip >= 0 && real_before >= 3 &&
+              (fifo_written_edge[2] == now - 1) == store_read_bypass) begin
+            fifo[2] = flip_entry(fifo[2], store_read_flip);
+            fifo_stamp_error[2] = 1'b1;
+          end
+          if (real_before >= 3 && fifo_store_flip[2] >= 0 && now >= fifo_store_flip_edge[2] + 2)
+          begin
+            fifo[2] = flip_entry(fifo[2], fifo_store_flip[2]);
+            fifo_stamp_error[2] = 1'b1;
+          end
+          if (real_before >= 3) fifo_store_flip[2] = -1;
+          fifo_pop_front();
+        end else begin
+          fifo_phantom--;
+        end
       end
+      store_read_flip = -1;
       overflow_total += 64'(counted);
 
       // overflow count through a three-stage pipeline
@@ -1420,14 +1735,26 @@ package jf_ref_pkg;
       occ = level_next & enabled & ~gated;
       gated = level_next & enabled;
       level = level_next;
-      sync2 = sync1;
-      sync1 = (fault & fault_mask) | inject;
-      rb_ack_s = rb_ack_sync1;
-      rb_ack_sync1 = rb_ack;
-      rst_ack_s = rst_ack_sync1;
-      rst_ack_sync1 = rst_ack;
-      err_ack_s = err_ack_sync1;
-      err_ack_sync1 = err_ack;
+      sync_differed = sync2_a ^ sync2_b;
+      sync2_a = sync1_a;
+      sync2_b = sync1_b;
+      sync1_a = (fault & fault_mask) | inject;
+      sync1_b = sync1_a;
+      ack_port = '0;
+      for (int p = 0; p < pair_count; p++) ack_port[p] = rb_ack[p];
+      ack_port[pair_count] = rst_ack;
+      ack_port[pair_count+1] = err_ack;
+      ack_agree = ~(ack2_a ^ ack2_b);
+      ack_differed = ack2_a ^ ack2_b;
+      ack_held_a = (ack_agree & ack2_a) | (~ack_agree & ack_held_a);
+      ack_held_b = (ack_agree & ack2_b) | (~ack_agree & ack_held_b);
+      ack2_a = ack1_a;
+      ack2_b = ack1_b;
+      ack1_a = ack_port;
+      ack1_b = ack_port;
+      apply_forces();
+      ack_level_before = ack_level;
+      settle_ack_level();
       fatal_req = fatal_req_next;
       int_occ = int_occ_next;
       rec_occ = rec_occ_next;
@@ -1446,6 +1773,7 @@ package jf_ref_pkg;
 
       // configuration written at this edge
       if (written) apply_write(waddr, wdata);
+      if (extra_write) apply_write(extra_addr, extra_data);
 
       // read value of the register state after the setup edge
       if (start_read) read_value = read_error ? 32'd0 : peek(transfer_addr);

@@ -10,7 +10,7 @@ module jf_rst_ctrl (
 
   longint sample = 0;
   bit last_req = 0;
-  bit [3:0] ack_history = '0;
+  bit [4:0] ack_history = '0;
   longint reset_sample = 0;
   longint ack_at = -1;
   longint drop_at = -1;
@@ -33,14 +33,14 @@ module jf_rst_ctrl (
   always @(posedge clk) begin
     sample ++;
     if (!rst_n) reset_sample = sample;
-    ack_history = {ack_history[2:0], ack};
+    ack_history = {ack_history[3:0], ack};
 
     // a request rises only after the synchronized acknowledge was low
     if (req && !last_req && rst_n) begin
       rstc_requests++;
       answered = 0;
-      if (ack_history[3] && sample - reset_sample > 5)
-        tb_error("reset controller: rst_req_o rose while rst_ack_i was high two edges before");
+      if (ack_history[4] && sample - reset_sample > 6)
+        tb_error("reset controller: rst_req_o rose while rst_ack_i was high three edges before");
     end
 
     if (req && !ack && !rstc_cfg.never_answer && ack_at < 0) ack_at = sample + rstc_cfg.ack_latency;

@@ -67,13 +67,13 @@
 
     if (!high_before_reset && !high_in_reset && rise_edge >= 1) begin
       wait_pin(1, 20, what);
-      check_eq({what, ": release edge"}, rise_edge + 4, pin_rise_edge);
+      check_eq({what, ": release edge"}, rise_edge + 5, pin_rise_edge);
     end else begin
       expect_no_release(what, 2);
       check_eq({what, ": pin rises before a fresh acknowledge"}, rises, pin_rises);
       fresh_ack_rise(high_edge);
       wait_pin(1, 20, {what, ", then a fresh rise"});
-      check_eq({what, ", then a fresh rise: release edge"}, high_edge + 4, pin_rise_edge);
+      check_eq({what, ", then a fresh rise: release edge"}, high_edge + 5, pin_rise_edge);
     end
     check_eq({what, ": pin rises"}, rises + 1, pin_rises);
     pmic_cfg.ack_level = 0;
@@ -105,7 +105,7 @@
     pmic_cfg.ack_hold = 0;
     pmic_cfg.reack_on_fall = 1;
     wait_pin(1, pmic_cfg.ack_delay + 20, "release after a fresh acknowledge");
-    check_eq("release edge after a fresh acknowledge", err_ack_rise_edge + 5, pin_rise_edge);
+    check_eq("release edge after a fresh acknowledge", err_ack_rise_edge + 6, pin_rise_edge);
     check_eq("pin falls before that release", falls, pin_falls);
     measure($sformatf(
             "acknowledge held across rst_n: no release in %0d requests, pin rose %0d edges after a fresh rise was first sampled",
@@ -117,7 +117,7 @@
     ack_reset_case(-3, 1, 0);
     for (int edge_index = -2; edge_index <= 2; edge_index++) ack_reset_case(edge_index, 0, 0);
     pmic_cfg.ack_manual = 0;
-    measure("acknowledge first sampled high on edges -2 to 0 ignored, on edges 1 and 2 counted with the release 4 edges later");
+    measure("acknowledge first sampled high on edges -2 to 0 ignored, on edges 1 and 2 counted with the release 5 edges later");
     audit_log(0);
   endtask
 

@@ -48,7 +48,55 @@
     SITE_PAIR_DETECTOR,
     SITE_LOG_DETECTOR,
     SITE_LOG_VOTE_DETECTOR,
-    SITE_CORE_VOTE_DETECTOR
+    SITE_CORE_VOTE_DETECTOR,
+    SITE_PAIR_ANY_STATE,
+    SITE_PAIR_ANY_ATTEMPT,
+    SITE_PAIR_ANY_REQ,
+    SITE_PAIR_ANY_ISOLATE,
+    SITE_PAIR_ANY_PARITY,
+    SITE_LOG_PLACE0,
+    SITE_LOG_PLACE1,
+    SITE_STORE_WORD,
+    SITE_STORE_READ,
+    SITE_STORE_BYPASS,
+    SITE_QUEUE_OCCUPANCY,
+    SITE_QUEUE_NEXT_INDEX,
+    SITE_QUEUE_CONTROL_PARITY,
+    SITE_FIFO_COUNT,
+    SITE_FIFO_READ_POINTER,
+    SITE_FIFO_WRITE_POINTER,
+    SITE_FIFO_HEAD_VALID,
+    SITE_FIFO_BYPASS_FLAG,
+    SITE_FIFO_CONTROL_PARITY,
+    SITE_OVERFLOW_GROUP,
+    SITE_OVERFLOW_PART,
+    SITE_OVERFLOW_TOTAL,
+    SITE_OVERFLOW_GROUP_PARITY,
+    SITE_OVERFLOW_PART_PARITY,
+    SITE_OVERFLOW_TOTAL_PARITY,
+    SITE_OVERFLOW_COUNT,
+    SITE_OVERFLOW_GREW,
+    SITE_OVERFLOW_COUNT_PARITY,
+    SITE_FIRST_VALID,
+    SITE_FIRST_INDEX,
+    SITE_FIRST_CODE,
+    SITE_FIRST_TS,
+    SITE_FIRST_PARITY,
+    SITE_APB_PREADY,
+    SITE_APB_PSLVERR,
+    SITE_APB_WRITE_DATA,
+    SITE_APB_INDEX,
+    SITE_APB_READ_BAD,
+    SITE_APB_KEY_ARMED,
+    SITE_APB_CONTROL_PARITY,
+    SITE_COMMAND,
+    SITE_READ_SELECT,
+    SITE_READ_DATA,
+    SITE_READ_PARITY,
+    SITE_EVENT_FLOP,
+    SITE_INTFAULT_FLOP,
+    SITE_IRQ_FLOP,
+    SITE_EVENT_FLOP_PARITY
   } upset_site_e;
 
   // configuration words under parity
@@ -230,7 +278,7 @@
       return INT_LOG_PARITY;
       SITE_MISMATCH: return INT_MISMATCH;
       SITE_REGS_DETECTOR: return INT_CFG_PARITY;
-      default: return -1;
+      default: return gap_site_detector(site);
     endcase
   endfunction
 
@@ -257,8 +305,12 @@
     $assertoff(0, `JF_DUT);
   endtask
 
+  // An upset that breaks a running count, such as the log conservation, keeps them off until
+  // the end of the test.
+  bit checkers_held_off = 0;
+
   task checkers_on();
-    $asserton(0, `JF_DUT);
+    if (!checkers_held_off) $asserton(0, `JF_DUT);
   endtask
 
   // One bit flipped in the design and the same upset given to the model, unless the flipped
@@ -267,6 +319,10 @@
     int detector;
     detector = site_detector(site);
     checkers_off();
+    if (site >= SITE_PAIR_ANY_STATE) begin
+      gap_upset(site, fault, bit_index);
+      return;
+    end
     case (site)
       SITE_COUNT: begin
         `JF_DUT.u_input.count_q[fault*FILTER_W+bit_index] <=
@@ -992,8 +1048,7 @@
 
   // queue slots and the log head are checked every cycle, even while they hold no entry
   task test_parity_log_idle();
-    longint flip_edge;
-    parity_bring_up();
+    gap_bring_up();
     set_policy(QUEUE_FAULT, SEV_INTERRUPT, 0, 0, 0, 0);
     upset_and_release(SITE_QUEUE_TS_PARITY, 0, 0, 4, "empty queue head timestamp parity upset",
                       1, 0);
@@ -1010,19 +1065,10 @@
     upset_and_release(SITE_QUEUE_TAIL_VECTOR, 0, QUEUE_FAULT * CODE_W, 4,
                       "tail vector upset behind one entry");
 
-    // the log head of an empty log reloads, so the report lasts one cycle
-    check_eq("log empty before the head upset", 0, model.log_count());
-    flip_edge = edge_num;
-    upset(SITE_FIFO_HEAD, 0, fifo_head_msb());
-    wait_pin(0, 12, "empty log head upset");
-    check_eq("empty log head upset: pin fall edge", flip_edge + 4, pin_fall_edge);
-    tick(pmic_cfg.ack_delay + 12);
-    check_report(INT_LOG_PARITY, "empty log head upset");
-    drain_log();
-    wr(REG_INTFAULT, 32'h1 << INT_LOG_PARITY);
-    rd_check(REG_INTFAULT, 32'h0);
-    release_and_clear("empty log head upset");
-    expect_entry(INT_BASE + INT_LOG_PARITY, flip_edge - 2, SEV_FATAL, 0, "empty log head upset");
+    // the head of an empty log reloads on every edge, so the report lasts one cycle
+    probe_window(SITE_FIFO_HEAD, 0, fifo_head_msb(), "empty log head parity upset", 0);
+    probe_window(SITE_LOG_PLACE0, 0, 3, "empty log head index upset", 0, 0, REG_LOG_HEAD);
+    rd_check(REG_LOG_HEAD, 32'h0);
     audit_log();
   endtask
 

@@ -380,8 +380,13 @@ package jf_tests_pkg;
     // the parity tests deposit into named flops, which a netlist does not keep
 `ifndef JF_GATE_LEVEL
     `include "jf_tests_parity.svh"
+    `include "jf_tests_gaps.svh"
 `endif
     `include "jf_tests_cover.svh"
+    // the synchronizer tests force named flops as well
+`ifndef JF_GATE_LEVEL
+    `include "jf_tests_sync.svh"
+`endif
 
     task main();
       if (!$value$plusargs("TEST=%s", test_name)) test_name = "";
@@ -464,6 +469,14 @@ package jf_tests_pkg;
         "vote_timestamp": test_vote_timestamp();
         "vote_ack_flags": test_vote_ack_flags();
         "detector_flops": test_detector_flops();
+        // upset groups with their own live times
+        "pair_state_unused": test_pair_state_unused();
+        "parity_pair_every": test_parity_pair_every();
+        "parity_log_places": test_parity_log_places();
+        "parity_log_control": test_parity_log_control();
+        "parity_log_overflow_pipe": test_parity_log_overflow_pipe();
+        "parity_first_fault": test_parity_first_fault();
+        "parity_regs_flops": test_parity_regs_flops();
 `endif
         // cover points
         "cover_rb_complete_timeout": test_cover_rb_complete_timeout();
@@ -474,6 +487,15 @@ package jf_tests_pkg;
         "cover_intfault_clear_live": test_cover_intfault_clear_live();
         "cover_first_fault_clear": test_cover_first_fault_clear();
         "cover_rst_wait_low": test_cover_rst_wait_low();
+`ifndef JF_GATE_LEVEL
+        // synchronizer upsets and skew
+        "sync_line_upset": test_sync_line_upset(0);
+        "sync_line_upset_high": test_sync_line_upset(1);
+        "sync_err_ack_upset": test_sync_err_ack_upset();
+        "sync_rst_ack_upset": test_sync_rst_ack_upset();
+        "sync_rb_ack_upset": test_sync_rb_ack_upset();
+        "sync_edge_skew": test_sync_edge_skew();
+`endif
         default: tb_error($sformatf("unknown test '%s'", name));
       endcase
     endtask
@@ -481,3 +503,83 @@ package jf_tests_pkg;
   endclass
 
 endpackage
+
+`ifndef JF_GATE_LEVEL
+// Flops inside generate blocks that differ between builds, reached from the tests through
+// this module so that every build elaborates only its own paths.
+module jf_tests_upset_access #(
+    parameter int NUM_PAIRS = 8,
+    parameter int LOG_DEPTH = 32
+) ();
+
+  // pair sequencer flops, selected by pair_index and field and flipped by mask
+  int pair_index;
+  int pair_field;
+  bit [23:0] pair_mask;
+  event pair_flip;
+
+  for (genvar p = 0; p < NUM_PAIRS; p++) begin : g_pair
+    always @(pair_flip) begin
+      if (pair_index == p) begin
+        case (pair_field)
+          0: $root.jf_tb_top.dut.u_rollback.gen_pair[p].u_pair.state_q <=
+              $root.jf_tb_top.dut.u_rollback.gen_pair[p].u_pair.state_q ^ pair_mask[2:0];
+          1: $root.jf_tb_top.dut.u_rollback.gen_pair[p].u_pair.attempt_q <=
+              $root.jf_tb_top.dut.u_rollback.gen_pair[p].u_pair.attempt_q ^ pair_mask[2:0];
+          2: $root.jf_tb_top.dut.u_rollback.gen_pair[p].u_pair.recur_q <=
+              $root.jf_tb_top.dut.u_rollback.gen_pair[p].u_pair.recur_q ^ pair_mask[0];
+          3: $root.jf_tb_top.dut.u_rollback.gen_pair[p].u_pair.ht_q <=
+              $root.jf_tb_top.dut.u_rollback.gen_pair[p].u_pair.ht_q ^ pair_mask;
+          4: $root.jf_tb_top.dut.u_rollback.gen_pair[p].u_pair.wt_q <=
+              $root.jf_tb_top.dut.u_rollback.gen_pair[p].u_pair.wt_q ^ pair_mask;
+          5: $root.jf_tb_top.dut.u_rollback.gen_pair[p].u_pair.req_q <=
+              $root.jf_tb_top.dut.u_rollback.gen_pair[p].u_pair.req_q ^ pair_mask[0];
+          6: $root.jf_tb_top.dut.u_rollback.gen_pair[p].u_pair.isolate_q <=
+              $root.jf_tb_top.dut.u_rollback.gen_pair[p].u_pair.isolate_q ^ pair_mask[0];
+          default: $root.jf_tb_top.dut.u_rollback.gen_pair[p].u_pair.parity_q <=
+              $root.jf_tb_top.dut.u_rollback.gen_pair[p].u_pair.parity_q ^ pair_mask[0];
+        endcase
+      end
+    end
+  end
+
+  // log store words and the store read register
+  if (LOG_DEPTH == 64) begin : g_store
+    task automatic flip_word(int word, int bit_index);
+      int slice_bit = bit_index % 64;
+      if (bit_index < 64)
+        $root.jf_tb_top.dut.u_log.u_fifo.u_ram.g_macro.g_slice[0].u_macro.mem[word][slice_bit] <=
+            !$root.jf_tb_top.dut.u_log.u_fifo.u_ram.g_macro.g_slice[0].u_macro.mem[word][slice_bit];
+      else
+        $root.jf_tb_top.dut.u_log.u_fifo.u_ram.g_macro.g_slice[1].u_macro.mem[word][slice_bit] <=
+            !$root.jf_tb_top.dut.u_log.u_fifo.u_ram.g_macro.g_slice[1].u_macro.mem[word][slice_bit];
+    endtask
+
+    task automatic flip_read(int bit_index);
+      int slice_bit = bit_index % 64;
+      if (bit_index < 64)
+        $root.jf_tb_top.dut.u_log.u_fifo.u_ram.g_macro.g_slice[0].u_macro.rdata_out[slice_bit] <=
+            !$root.jf_tb_top.dut.u_log.u_fifo.u_ram.g_macro.g_slice[0].u_macro.rdata_out[slice_bit];
+      else
+        $root.jf_tb_top.dut.u_log.u_fifo.u_ram.g_macro.g_slice[1].u_macro.rdata_out[slice_bit] <=
+            !$root.jf_tb_top.dut.u_log.u_fifo.u_ram.g_macro.g_slice[1].u_macro.rdata_out[slice_bit];
+    endtask
+  end else begin : g_store
+    task automatic flip_word(int word, int bit_index);
+      $root.jf_tb_top.dut.u_log.u_fifo.u_ram.g_flops.mem_q[word][bit_index] <=
+          !$root.jf_tb_top.dut.u_log.u_fifo.u_ram.g_flops.mem_q[word][bit_index];
+    endtask
+
+    task automatic flip_read(int bit_index);
+      $root.jf_tb_top.dut.u_log.u_fifo.u_ram.g_flops.rd_data_q[bit_index] <=
+          !$root.jf_tb_top.dut.u_log.u_fifo.u_ram.g_flops.rd_data_q[bit_index];
+    endtask
+  end
+
+endmodule
+
+bind jf_tb_top jf_tests_upset_access #(
+    .NUM_PAIRS(NUM_PAIRS),
+    .LOG_DEPTH(LOG_DEPTH)
+) u_upset_access ();
+`endif
