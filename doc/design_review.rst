@@ -245,8 +245,104 @@ cases. Each row follows the same form as above.
        acknowledge. For ``err_ack_i`` it can count as the monitor's
        acknowledge, for ``rb_ack_i`` it ends a rollback handshake early.
      - medium
-     - None yet. A stability filter after the synchronizer adds a cycle to
-       every handshake and changes the specification, see
-       ``doc/known_issues.rst``.
-     - ``make campaign`` (an ``err_ack_i`` synchronizer upset set the seen
-       acknowledge)
+     - Two synchronizer chains and two held copies per acknowledge, see
+       SYNC-2.
+     - ``sync_err_ack_upset``, ``sync_rst_ack_upset``, ``sync_rb_ack_upset``
+
+Synchronizers and upset campaign
+================================
+
+The two-chain synchronizers and the campaign's durations were reviewed in
+the same way before the change was made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - SYNC-1
+     - With durations of shape 0.8 and a scale of one period, over a third of
+       upsets last two cycles or more. The fault-line synchronizers are about
+       4% of the area-weighted sites, so with a one-cycle filter about 27 of
+       2,000 upsets make a spurious occurrence, more than the whole budget of
+       20 misses.
+     - high
+     - Two chains per fault line. A sample counts toward the filter only
+       when both chains show it. Chains that differ on two consecutive
+       cycles raise an internal fault, except on an ignored line. The
+       latency is unchanged.
+     - ``sync_line_upset``, ``sync_line_upset_high``, ``sync_edge_skew``,
+       ``fatal_latency_l0``,
+       ``fatal_latency_l15``, ``make campaign``
+   * - SYNC-2
+     - The held copies after the acknowledge chains are one more register
+       level, so every acknowledge edge is seen one cycle later. A model
+       without that cycle mispredicts every release and handshake.
+     - medium
+     - The specification and the reference model add the cycle. An edge is
+       only ever late.
+     - ``sync_err_ack_upset``, ``sync_rst_ack_upset``, ``sync_rb_ack_upset``,
+       ``sync_edge_skew``, and every release and handshake test
+
+Lockstep comparator
+===================
+
+The plan of jf_lsc was reviewed before its design started. Test names refer
+to ``dv/lsc/tests.list`` (run as ``lsc_<name>``) and ``dv/lsc/e2e/tests.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - LSC-1
+     - A device read issues, then a rollback stops the pair before its
+       response. The response is dropped, the replay register stays empty,
+       and after the restart the read issues again and pops the device FIFO
+       twice. A device read waiting behind released writes also issues
+       during DRAIN.
+     - high
+     - Every issued device read fills the replay register even after a
+       stop, and DRAIN waits for it. A device read that has not issued at a
+       stop is dropped.
+     - ``device_read_stop_sweep`` (a rollback on every cycle between issue
+       and response, one pop each), ``rollback_device_read``
+   * - LSC-2
+     - After a rollback that holds a replay, a still-high interrupt makes
+       the restarted core read another device register first, so a
+       transient fault ends in FAILED or pops the FIFO again.
+     - high
+     - A device read issues only after every older retire has committed, so
+       the safe PC is its own PC. After a restart with a replay held, the
+       other inputs are held at zero until that read's retire commits.
+     - ``replay_interrupt``
+   * - LSC-3
+     - The scrubber reads a word with a corrected bit, a clean retire
+       commits a new value to it, and the scrub write-back puts the old value
+       back. The next rollback restores a stale word.
+     - high
+     - The PC has its own coded register, commits have priority on the
+       write port, and a scrub write-back is cancelled when its word was
+       committed between its read and its write.
+     - ``scrub_commit_race`` (a commit on every edge of the window)
+   * - LSC-4
+     - One request register with ready from a flop cannot accept a request
+       per cycle under backpressure.
+     - medium
+     - A two-entry request buffer.
+     - ``throughput_reads``, ``throughput_writes``, ``program_backpressure``
+   * - LSC-5
+     - A write issues no earlier than ``RETIRE_DIST + LAG + 3`` cycles after
+       acceptance, so four entries at LAG 4 run bursts at 4/9 per cycle.
+     - medium
+     - The write rate is ``min(1, STORE_DEPTH / (RETIRE_DIST + LAG + 3))``,
+       stated per build. The default build sustains one write per cycle.
+     - ``throughput_writes`` on every build

@@ -304,3 +304,626 @@ stage, apart from the 64-bit timestamp incrementer, whose carry is an AND
 tree. Timers are 24 bits. The drain finds the lowest pending fault index with
 a two-level search over 32-bit groups in one cycle, and the overflow count
 adds a three-stage population count. The read mux is registered.
+
+Lockstep comparator
+===================
+
+``jf_lsc`` is the second top level, with its own file list ``rtl/jf_lsc.f``.
+It sits beside one core pair. The delay line holds M's outputs for ``LAG``
+cycles and hands M's inputs to C ``LAG`` cycles late. The comparator checks
+each of M's cycles against C's in a three-stage pipeline, and a clean check
+commits the retire into the safe state and releases the bus request to the
+system. The recovery controller stops the pair on a mismatch or a rollback
+request, lets the bus unit drain, streams the safe state back into both cores
+and restarts them. The check path never waits for the bus unit or the register
+file.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - module
+     - contents
+   * - delay line
+     - ``jf_lsc_lag``
+     - M's other-input register, ``LAG`` stages of M's compare vector with
+       its request and valid bits, ``LAG`` stages of M's inputs on their way
+       to C
+   * - comparator
+     - ``jf_lsc_cmp``
+     - compare input, group flags, check register, the retire carried to the
+       commit, self-test sequencer
+   * - bus unit
+     - ``jf_lsc_bus``, ``jf_lsc_bus_reqbuf``, ``jf_lsc_bus_reads``
+     - request buffer, store queue, system port register, read tracker,
+       device-read gate, replay register, zero hold
+   * - safe state
+     - ``jf_lsc_ckpt``
+     - state words in ``jf_ram``, PC register, commit port, scrubber, restore
+       streamer, correction count
+   * - recovery controller
+     - ``jf_lsc_ctrl``
+     - state register, synchronizers for ``rb_req_i`` and
+       ``pair_isolate_i``, run and stop, fatal causes, the outputs to
+       Jackfish-FCU
+   * - register file
+     - ``jf_lsc_regs``
+     - APB4 slave, control and device regions, syndrome capture, counters,
+       cycle counter, interrupt
+
+``jf_lsc`` shares ``jf_sync``, ``jf_ack_sync``, ``jf_reset_sync`` and
+``jf_ram`` with Jackfish-FCU. ``jf_lsc_secded_enc`` and ``jf_lsc_secded_dec``
+are the combinational encoder and decoder of the extended Hamming (39,32) code
+used for the safe state. The 32 data bits sit at the code positions that are
+not powers of two, the six check bits at positions 1 to 32, and the overall
+parity in bit 38. The all-zero word is the code word of 0. At 39 bits a word
+the safe state takes 624 to 2,496 bits. This is below the 4,096-bit limit of
+``jf_ram``, and the safe state is built from flops in every build. Widths,
+field positions, state codes and register offsets are localparams in
+``rtl/include/jf_lsc_defs.vh`` and ``rtl/include/jf_lsc_regmap.vh``.
+
+Check and commit pipeline
+-------------------------
+
+The rows below follow one cycle ``t`` of M, with ``X = t + LAG + 2`` the
+check edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - edge
+     - registers
+     - unit
+   * - t
+     - first delay stage: M's compare vector, the request accepted flag
+       (``m_req_valid_i`` and ``m_req_ready_o``) and the valid bit
+       (``m_run_o`` in that cycle). A request also enters the request
+       buffer.
+     - ``jf_lsc_lag``, ``jf_lsc_bus``
+   * - t + 1 to t + LAG - 1
+     - further delay stages
+     - ``jf_lsc_lag``
+   * - t + LAG
+     - compare input: M's delayed vector and C's vector straight from its
+       ports, both padded with zeros to ``NUM_GROUPS`` groups, the accepted
+       flag, the valid bit, and a parity bit over the accepted flag and M's
+       request and retire fields
+     - ``jf_lsc_cmp``
+   * - t + LAG + 1
+     - one flag per group, the parity check result, the valid bit, 11
+       control bits with their own parity bit, and the retire data and next
+       PC as 39-bit code words
+     - ``jf_lsc_cmp``
+   * - X
+     - check register: valid, clean, the control bits and their parity bit,
+       the two code words. The state becomes FROZEN on a mismatch.
+     - ``jf_lsc_cmp``, ``jf_lsc_ctrl``
+   * - X + 1
+     - commit into the safe state and the bus unit. ``mismatch_o``, the
+       syndrome and ``MISMATCH_COUNT`` after a mismatch.
+     - ``jf_lsc_ckpt``, ``jf_lsc_bus``, ``jf_lsc_ctrl``, ``jf_lsc_regs``
+
+The delay line clears its valid and accepted bits on a stop and leaves the
+vectors alone, because the valid bits gate them. The group stage XORs the two
+input registers and ORs each 32-bit group. The controller decides the freeze
+from the flag-stage registers (any group flag, the parity check or a failed
+control parity) in the cycle before X. The state is therefore FROZEN on X
+itself, and ``mismatch_o`` rises on ``X + 1``.
+
+The carried control bits are the request accepted flag, the request direction,
+``ret_valid``, ``ret_bus``, ``ret_wr_en`` and the 6-bit index. They, the
+retire data and the next PC are taken from M's compare input register, the
+same bits that were compared. The data and PC are encoded at the flag stage
+and written into the safe state unchanged. No copy that was not compared is
+written, and an upset after the flag stage reaches the safe state as a
+correctable word.
+
+The control parity is checked again behind the check register. A failure
+withdraws the clean check (``chk_clean_o`` low), and that cycle does not
+commit. In RUN the controller treats a valid check that is not clean as a
+mismatch, so the pair freezes on ``X + 1`` and the freeze is counted and
+captured as a mismatch checked on that edge.
+
+A check commits when it is valid and clean and the state at ``[X]`` is RUN.
+The commit acts on ``X + 1``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - carried bits
+     - action
+   * - ``ret_valid``, ``ret_wr_en``, index below ``STATE_WORDS``
+     - state word written
+   * - ``ret_valid``
+     - PC register loaded
+   * - request accepted, write
+     - write counted as checked
+   * - request accepted, read
+     - read marked as checked
+   * - ``ret_valid``, ``ret_bus``
+     - replay released if it holds an answered device read, otherwise the
+       oldest unreleased write released
+
+An index of ``STATE_WORDS`` or more writes no word, and the PC still commits.
+
+Self-test
+~~~~~~~~~
+
+A start pulse from the register file on edge W makes the compare input load
+the patterns in place of the vectors on edges ``W + 1`` to ``W + 33``, with
+the valid and accepted bits forced low. Nothing is checked or committed. The
+differing bit is placed on M's side for even bit positions and on C's side for
+odd ones, which exercises both input registers. A 6-bit step counter
+judges each pattern two edges after it was loaded and ends the run on
+``W + 35``. The comparator takes the start pulse in any state. The STOPPED
+rule is applied only by the register file.
+
+Bus unit
+--------
+
+Request buffer
+~~~~~~~~~~~~~~
+
+The request buffer is a two-entry skid buffer (head and tail).
+``m_req_ready_o`` is a flop that is high while the tail is empty. An entry
+holds 71 bits: direction, address, data, strobes, a device flag and a parity
+bit over direction, address, data and strobes. The device flag and the parity
+bit are computed as the request arrives, from the device region registers of
+that cycle.
+
+Each entry also holds a same-word mask with one bit per store queue slot. On
+arrival every slot's word address (``addr[31:2]``) is compared with the
+request's, and the result is registered. When a write leaves the head for slot
+s, the entries behind it take their bit s from their own compare with that
+write, because their registered compare was made against the slot's previous
+write. A read at the head is held while any slot in its mask is valid.
+
+Read checks arrive in request order. A 4-bit count holds the reads that left
+the buffer before their check (at most ``LAG + 3``), and a check goes to them
+first, then to an unchecked read at the head, then to the tail.
+
+The head leaves the buffer as follows:
+
+* A write enters the store queue when the queue is not full.
+* A read outside the device regions loads the system port register when the
+  read tracker has room, no same-word hold applies, the port register is free
+  and no cleared write is waiting.
+* A device read goes through the device-read gate.
+
+On a stop the buffer is emptied, apart from writes at its front that are
+already checked and released. The store queue passes their number (0 to 2),
+and they enter the queue during DRAIN. The Lockstep comparator interface
+specification (section Stop) empties the buffer completely.
+
+Store queue
+~~~~~~~~~~~
+
+The queue has ``STORE_DEPTH`` slots of address, data, strobes and a parity
+bit, a valid bit per slot, read and write pointers and an occupancy count.
+Two further counts hold how many of the oldest unissued writes have checked
+and how many have been released. Checks and releases come in queue order,
+which is why counts are enough. They may run up to two ahead of the queue
+because a checked write can still wait in the request buffer, and they are
+``log2(STORE_DEPTH) + 1`` bits wide.
+
+The head issues into the system port register when it is valid, each count is
+non-zero or steps up in the same cycle, its parity is good and the port
+register is free. A write can therefore leave on the commit
+edge itself, which is edge ``t + RETIRE_DIST + LAG + 3`` at the earliest for a
+write accepted at t. On issue the occupancy and both counts drop by one. The
+parity of the head is computed combinationally. A failure while the head is
+cleared sets an error flop, the write does not issue, and the controller
+enters FAILED with cause ``QUEUE_PARITY`` on the next edge.
+
+On a stop the queue keeps those of the first ``min(checked, released)`` writes
+that it holds, moves the write pointer behind them, and sets both counts to the
+number kept in the queue and the request buffer.
+
+System port and read tracker
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``sys_req_*`` come from one register. It is loaded when it is empty or accepted
+on the same edge, by a cleared write first, then a normal read, then a device
+read. A read loads zero data and strobes. The read tracker has three counts of
+``ceil(log2(MAX_READS + 2))`` bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - count
+     - holds
+   * - in flight
+     - reads in the port register or at the system, limited to
+       ``MAX_READS``, a response on the same edge freeing a place
+   * - outstanding
+     - reads accepted by the system and not yet answered
+   * - dropped
+     - the oldest reads in flight whose core was stopped, set to the in-flight
+       count at a stop
+
+A response is taken only while a read is outstanding, and ``sys_rsp_valid_i``
+is ignored otherwise. A taken response reaches M in the cycle it arrives unless
+it is dropped. A write response with an error sets a flop that the register
+file turns into ``BUS_ERROR``. The drained flop is set from the next-cycle
+values when the port register is empty, no read is outstanding and the store
+queue and request buffer are empty.
+
+Device reads, replay and zero hold
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A device read waits at the head of the request buffer until its check has
+arrived, the port register is empty, the store queue is empty and no read is
+in flight. The core contract then guarantees that every older retire has
+committed. With no replay held, it issues and sets the device flag, and its
+address is kept in the replay register. Because it issues alone, the next
+response is its own, and that response fills the replay data and error even
+when it is dropped for M. While the replay is held, a committed retire with
+``ret_bus`` set releases it instead of a write.
+
+When the pair stops while a device read is in flight or a replay is held, the
+zero hold is set. It forces M's other-input register to 0 from the stop edge
+itself and is cleared by the release of the replay. ``m_in_o`` is 0 up to and
+including the release edge. C sees the same zeros through the delay line.
+
+A device read that reaches the gate while a replay is held is compared with the
+replay address. If it matches, the read leaves the buffer without going to the
+system, and M gets the replay data and error from a flop one cycle later. If it
+differs, the read is not answered and a flop raises the fatal cause ``REPLAY``
+on the next edge. ``STATUS.REPLAY`` reads the device flag ORed with the replay
+held flag, and is also set while a device read is in flight.
+
+Safe state
+----------
+
+The ``STATE_WORDS`` code words are held in ``jf_ram``, which has one write
+port and one registered read port and is not reset. Commits have priority on
+the write port over scrub write-backs, and these over the start-up zero
+writes. The read port serves the
+restore pass in RESTORE and the scrubber otherwise. A commit writes the code
+word carried from the comparator as it is.
+
+The PC is a separate 39-bit code register, reset to the code word of 0. It is
+decoded every cycle. Its next value is, in priority, the committed PC code,
+the code of ``BOOT_PC`` at the PC beat of a start-up pass, and the corrected
+code when the decoder finds one flipped bit. Two flipped bits raise the fatal
+cause ``ECC`` at once, so FAILED follows on the next edge.
+
+Every word read is decoded and re-encoded in the cycle after the read edge. The
+scrubber reads word p when ``CTRL.SCRUB_EN`` is set, the safe state is
+initialized and the state is not RESTORE, and steps p with wrap at
+``STATE_WORDS - 1``. A word with one flipped bit is written back in the next
+cycle. The write-back is cancelled when a commit wrote the same word on the
+read edge (a stale flag registered with the read) or when a commit writes any
+word in that cycle. A scrub therefore never puts an older value back. A word
+with two flipped bits raises ``ECC``.
+
+The restore streamer counts steps with a 7-bit counter that is 0 on entry
+to RESTORE. It reads word k on step k, and the beat register (valid, PC flag,
+index, data) is loaded one edge after the read data, so word k reaches both
+cores on edge ``R + 2 + k``. The PC beat follows on ``R + SW + 2``, and a done
+flop set on the same edge ends RESTORE on ``R + SW + 3``. Restore reads are
+corrected and counted but not written back. The start-up pass reads nothing.
+It writes the zero code into each word as it sends 0, sends ``BOOT_PC`` as the
+PC, and sets the initialized flag as the pass ends.
+
+A word read and the PC can both report a correction on one edge. A 4-bit count
+of owed corrections, saturating at 15, passes them to the register file one
+per cycle.
+
+Recovery controller
+-------------------
+
+The state register holds the 3-bit state and a start-up flag that selects the
+zero pass and the move from RESTORE to RUN. One parity bit over both is
+computed from the next-state value and checked every cycle. A parity error
+enters FAILED from any state with cause ``STATE_PARITY``. Isolation overrides
+the normal transition, and a fatal cause overrides both. The four cause bits
+are sticky and are recorded in every state, so a cause met in ISOLATED is
+recorded without a change of state.
+
+The run flop rises on the edge the state becomes RUN and stays high through
+the cycle after the state leaves RUN, when the stop flop is high. Every unit
+acts on the stop at the next edge, the stop edge P, on which ``m_run_o``
+falls. A restore flop mirrors the RESTORE state for the safe state. The commit
+enable is combinational from the check register and the state.
+
+Two flops lead to ``mismatch_o``. The freeze flag is set on X for a mismatch
+checked in RUN and drives the syndrome capture and the count. A pending flag,
+set with it unless ``rb_req_i`` was also seen on X, raises ``mismatch_o`` on
+``X + 1`` if the state is still FROZEN, and ``mismatch_o`` stays high only
+while the state is FROZEN. ``fatal_o`` and ``rb_ack_o`` are flops set from the
+next state.
+
+``rb_req_i`` (bit 0) and ``pair_isolate_i`` (bit 1) pass through one
+``jf_ack_sync`` of width 2, as the acknowledges of Jackfish-FCU do. Each line
+passes two chains of two flops, which are separate ``jf_sync`` instances with
+``keep_hierarchy``, then two held copies that move only when the chains agree.
+A level flop is used while the copies differ. A level is seen three edges after
+the first flops sample it. Chains apart on two consecutive cycles, or copies
+apart, set the ``SYNC_ERROR`` event, which is not a fatal cause.
+
+Register file
+-------------
+
+A 2-bit transfer state (idle, write, read wait, read data) serves the APB4
+port. The setup edge S is taken from ``psel`` alone, and ``penable`` is not
+used. A write is judged on S from the inputs and the state at ``[S-1]``, and
+``pready`` and ``pslverr`` are set on S. The data and word select are captured
+on S and the register is written on ``S + 1``. A read captures its word select
+on S, and the read data register is loaded on ``S + 1`` from the state at
+``[S]``.
+
+The ``CTRL`` and ``SELFTEST`` starts are decoded into command flops on S and
+become one-cycle start pulses on ``S + 1``. A self-test start is refused while
+a ``CTRL`` start is still pending.
+
+The syndrome is captured on ``X + 1`` from the freeze flag and from a copy of
+the group flags delayed by one cycle, which are the flags behind the check on
+X. The capture takes the cycle counter less one, a 32-bit decrement per half
+with a borrow from the lower one. ``MISMATCH_COUNT`` and ``ECC_CORRECTED`` are
+32-bit saturating counters, and a clearing write keeps an event of the same
+edge. The 64-bit cycle counter steps its upper half on the AND of the lower
+half, and a ``CYCLE_LO`` read latches the upper half. ``IRQ_STATUS`` takes its
+events with a set winning over a clear, two flops find the edges into FAILED
+and ISOLATED, and ``irq_o`` is a flop.
+
+Protection
+----------
+
+The safe state, the carried retire, the store queue entries and the state
+register are protected by code or parity. An upset in a compared vector, in
+the delay line or at the compare input, reads as a mismatch and is recovered
+by a rollback. The
+control flops of the bus unit, the valid bits of the check path, the device
+regions and the restore beat carry no check, and a single upset there can drop
+a commit or let a wrong or unchecked access reach the system. The table marks
+these as missed. The builds hold 2,616 (min), 4,333 (default) and 6,845 (max)
+flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - flops
+     - bits (min, default, max)
+     - protection
+     - an upset is
+   * - ``jf_lsc_lag``
+     - M's compare vector, ``LAG`` stages
+     - 151, 414, 1,084
+     - compare
+     - a mismatch when the cycle is compared, masked otherwise
+   * - ``jf_lsc_lag``
+     - accepted and valid bits, ``LAG`` stages
+     - 2, 4, 8
+     - none
+     - missed. A dropped bit loses that cycle's commit or request check while
+       the pair runs on, and an added accepted bit checks a write that was
+       never accepted.
+   * - ``jf_lsc_lag``
+     - M's inputs on the way to C, ``LAG`` stages
+     - 37, 104, 272
+     - compare
+     - a mismatch once C's outputs differ, masked when C ignores the input
+   * - ``jf_lsc_lag``
+     - M's other-input register
+     - 1, 16, 32
+     - none
+     - taken by M and C alike, so it acts as a one-cycle glitch on ``in_i``
+   * - ``jf_lsc_cmp``
+     - compare input registers
+     - 320, 448, 576
+     - compare, and parity over M's request and retire fields
+     - a mismatch
+   * - ``jf_lsc_cmp``
+     - accepted flag and parity bit at the compare input
+     - 2, 2, 2
+     - parity
+     - a mismatch
+   * - ``jf_lsc_cmp``
+     - valid bits at the compare input, flag and check stages
+     - 3, 3, 3
+     - none
+     - missed. A dropped bit loses that cycle's check and commit. An added bit
+       covers a cycle in which M was stopped and commits nothing.
+   * - ``jf_lsc_cmp``
+     - group flags and the parity check result
+     - 6, 8, 10
+     - none
+     - a mismatch, recovered by a rollback
+   * - ``jf_lsc_cmp``
+     - control bits at the flag and check stages, each group with a parity
+       bit
+     - 24, 24, 24
+     - parity
+     - a mismatch at the flag stage. At the check stage the clean check is
+       withdrawn, which is a mismatch one edge later.
+   * - ``jf_lsc_cmp``
+     - retire data and next PC at the flag and check stages
+     - 156, 156, 156
+     - SECDED
+     - carried into the safe state and corrected there
+   * - ``jf_lsc_cmp``
+     - clean flag of the check
+     - 1, 1, 1
+     - none
+     - masked when set, because the pair froze on that edge. When cleared, a
+       mismatch.
+   * - ``jf_lsc_cmp``
+     - self-test busy flag, step and result
+     - 8, 8, 8
+     - none
+     - a wrong self-test result. A false start in RUN replaces up to 35
+       cycles of compares with patterns that are neither checked nor
+       committed, and shows only as an unrequested ``SELFTEST_DONE`` event.
+   * - ``jf_lsc_bus_reqbuf``
+     - entries
+     - 142, 142, 142
+     - parity over the write fields
+     - ``QUEUE_PARITY`` as a write issues. A flip in a read, in the device
+       flag or in a write's direction bit is missed.
+   * - ``jf_lsc_bus_reqbuf``
+     - ready, valid and check flags, same-word masks, count of reads gone
+       before their check
+     - 18, 26, 42
+     - none
+     - missed. It can lose a request, release a same-word read early or issue
+       a device read before its check.
+   * - ``jf_lsc_bus``
+     - store queue entries
+     - 276, 552, 1,104
+     - parity per entry
+     - ``QUEUE_PARITY`` as the entry issues, and the write does not issue
+   * - ``jf_lsc_bus``
+     - store queue valid bits, pointers, occupancy, checked and released
+       counts
+     - 17, 26, 39
+     - none
+     - missed. It can issue a write before its check, drop one or issue one
+       twice.
+   * - ``jf_lsc_bus``
+     - system port register
+     - 70, 70, 70
+     - none
+     - missed, a changed or extra request on the port
+   * - ``jf_lsc_bus_reads``
+     - in-flight, outstanding and dropped counts
+     - 6, 9, 12
+     - none
+     - missed. A dropped response reaches M or a live one is withheld, and C
+       sees the same through the delay line.
+   * - ``jf_lsc_bus_reads``
+     - device read, replay held, replay answer and zero hold flags
+     - 4, 4, 4
+     - none
+     - missed. It can shift the write releases by one, answer M with no read,
+       or hold ``m_in_o`` at 0.
+   * - ``jf_lsc_bus_reads``
+     - replay address
+     - 32, 32, 32
+     - compare with the replayed read
+     - masked unless the pair restarts with the replay held, and then
+       ``REPLAY``
+   * - ``jf_lsc_bus_reads``
+     - replay data and error
+     - 33, 33, 33
+     - none
+     - masked unless the pair restarts with the replay held. Both cores then
+       take the wrong word (missed).
+   * - ``jf_lsc_bus``, ``jf_lsc_bus_reads``
+     - queue parity error, replay error, drained and write error flops
+     - 4, 4, 4
+     - none
+     - a false ``QUEUE_PARITY``, ``REPLAY`` or ``BUS_ERROR``, or DRAIN ended
+       early
+   * - ``jf_ram``
+     - safe-state words
+     - 624, 1,560, 2,496
+     - SECDED
+     - corrected by the next scrub or restore read and counted
+   * - ``jf_ram``
+     - read register
+     - 39, 39, 39
+     - SECDED
+     - corrected as decoded, masked while no read is pending
+   * - ``jf_lsc_ckpt``
+     - PC register
+     - 39, 39, 39
+     - SECDED
+     - corrected on the next edge and counted
+   * - ``jf_lsc_ckpt``
+     - restore step, scrub pointer, read flags and address, initialized and
+       done flags
+     - 22, 26, 26
+     - none
+     - missed. It can skip, repeat or misplace a restore beat or a scrub
+       write-back.
+   * - ``jf_lsc_ckpt``
+     - owed corrections
+     - 4, 4, 4
+     - none
+     - a wrong ``ECC_CORRECTED`` count
+   * - ``jf_lsc_ckpt``
+     - restore beat register
+     - 40, 40, 40
+     - none
+     - missed, because both cores take the same beat
+   * - ``jf_lsc_ctrl``
+     - state, start-up flag and parity bit
+     - 5, 5, 5
+     - parity
+     - ``STATE_PARITY`` and FAILED on the next edge
+   * - ``jf_lsc_ctrl``
+     - fatal causes
+     - 4, 4, 4
+     - none
+     - a wrong ``STATUS.CAUSE``
+   * - ``jf_lsc_ctrl``
+     - run, stop and restore flops
+     - 3, 3, 3
+     - none
+     - missed. A false stop drops accepted requests and clears the delay line
+       while the pair runs on, and a run flip stops and restarts both cores.
+       A restore flip restarts the restore pass.
+   * - ``jf_lsc_ctrl``
+     - freeze and pending flags
+     - 2, 2, 2
+     - none
+     - a false count or syndrome, or a false ``mismatch_o`` while FROZEN
+   * - ``jf_lsc_ctrl``
+     - ``mismatch_o``, ``fatal_o`` and ``rb_ack_o`` flops
+     - 3, 3, 3
+     - none
+     - a false signal to Jackfish-FCU, handled by its own rules
+   * - ``jf_ack_sync``
+     - synchronizers, two chains of two flops per line
+     - 8, 8, 8
+     - chains compared
+     - masked when it lasts one cycle, otherwise ``SYNC_ERROR``
+   * - ``jf_ack_sync``
+     - held copies, two per line
+     - 4, 4, 4
+     - copies compared
+     - ``SYNC_ERROR``, and the level holds while the copies differ
+   * - ``jf_ack_sync``
+     - chain disagreement flags and the held level
+     - 4, 4, 4
+     - none
+     - masked
+   * - ``jf_reset_sync``
+     - reset synchronizer
+     - 2, 2, 2
+     - none
+     - a reset of ``jf_lsc``, which drops everything in flight
+   * - ``jf_lsc_regs``
+     - transfer state, ``pready``, ``pslverr``, read data, captured write
+       data and word selects
+     - 80, 80, 80
+     - none
+     - a wrong APB transfer
+   * - ``jf_lsc_regs``
+     - ``CTRL`` and ``SELFTEST`` command flops and start pulses
+     - 4, 4, 4
+     - none
+     - missed. A false start leaves STOPPED, and a false self-test start in
+       RUN acts as above.
+   * - ``jf_lsc_regs``
+     - ``CTRL.SCRUB_EN``, ``BOOT_PC``, device regions
+     - 161, 161, 161
+     - none
+     - missed. A region flip changes which reads are device reads, so a
+       device read can issue before its check and again after a rollback.
+   * - ``jf_lsc_regs``
+     - syndrome, mismatch cycle, counters, ``BUS_ERROR``, cycle counter and
+       latch, self-test result
+     - 238, 242, 246
+     - none
+     - a wrong status value
+   * - ``jf_lsc_regs``
+     - interrupt enable, status, edge flops and ``irq_o``
+     - 17, 17, 17
+     - none
+     - a false or lost interrupt

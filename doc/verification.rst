@@ -62,17 +62,41 @@ that would make them from DONE are left out of the asserted passes.
 The ``parity_*``, ``vote_*`` and ``detector_flops`` tests flip one protected
 flop the same way, from ``dv/tests/jf_tests_parity.svh``, and give the model
 the same flip and the edge its detector is set. Assertions are off from the
-flip until the upset is repaired and the pin released. Hierarchical names
-must exist in every build, so only pair 0, faults below 16 in the register
-file and the log head (not the log store below it, which is a macro at
-``LOG_DEPTH`` 64) take upsets. The overflow count, the first-fault capture
-and the parity flops of the register file's events, read mux and transfer
-state take none yet. ``parity_log_queue`` checks the timestamp of every
+flip until the upset is repaired and the pin released. The hierarchical names
+are those of the specification's upset table. Flops that exist only on some
+builds (pairs above 0, the log store as flops or as a macro) are reached by a
+small module bound into the design from ``dv/tests/jf_tests_pkg.sv``, so
+``parity_pair_every`` upsets the state of every pair and
+``parity_log_places`` the oldest, a middle and the newest store entry and the
+second FIFO entry. ``parity_log_control``, ``parity_log_overflow_pipe``,
+``parity_first_fault`` and ``parity_regs_flops`` cover the queue and FIFO
+control words, the overflow pipeline, the first-fault capture and the
+register file's transfer, command, event and read flops, and
+``pair_state_unused`` loads the unused pair state code. After every edge these
+tests compare the detector flops, ``INTFAULT``, the log count and the two
+oldest log places with the model, and each one-cycle site is checked three
+ways: the pin falls on D + 3, an ``INTFAULT`` clear on D + 1 keeps the bit,
+and a release written on D + 2 takes effect on D + 3. Before count upsets
+every store word is written once, because the specification does not say
+what a word never written since reset reads.
+``parity_log_queue`` checks the timestamp of every
 logged LOG_PARITY rise and times release requests on both sides of the edge
 on which a corrupted entry leaves the queue, so those edges are checked to the
 cycle. A report that ends with a pop is checked with a release request on the
 first edge after the pop that a write can reach. Whether the detector is still
 live in the cycle of the pop itself cannot be seen at the ports.
+
+The ``sync_*`` tests force the synchronizer chain flops of the first and
+last fault line and of every acknowledge, and the acknowledges' held copies,
+for 1, 2 and 5 cycles, and tell the model the same. Verilator builds no
+``force`` from a class onto a flop that the design writes with nonblocking
+assignments, so the value is deposited again between every two edges. Every
+edge sees the forced value, but the flop holds its own loaded value for the
+first half of each forced cycle. ``sync_line_upset`` covers every severity
+at filter 0 and 15 with the line low and ``sync_line_upset_high`` with it
+high. ``sync_edge_skew`` delays one chain by a cycle on the edge where the
+input changes. The upset tests hold the rollback and reset handshakes in REQ
+and DROP, not in the states that wait for the acknowledge to fall first.
 
 The ``jf_regs`` checker also watches the master side of APB. It checks that
 ``psel`` stays high from the setup cycle to the end of the access, that
@@ -362,15 +386,22 @@ its bits are sites like any other. Register bits that synthesis removes are
 not sites. Weighting by area follows section 6-1 of the thesis "Experimental
 Assessment of Fault Coverage for Fault-Tolerant High-Performance Processors".
 
-Durations are drawn from the Weibull distribution of section 6-2 of the same
-thesis. Its shape, scale and the scale's unit are given to make as
-``CAMPAIGN_WEIBULL`` (for example ``"0.7 1 cycles"``), and the target stops
-when they are missing. A scale in ns is divided by the clock period of
-2.083 ns, and every drawn duration is rounded up to whole cycles, at least
-one. An upset of n cycles inverts the bit right after a clock edge and holds
-the inverted value across the next n - 1 edges, after which the flop takes
-its normal next value. Each upset starts on a cycle drawn uniformly between
-cycles 900 and 3,900 of the workload.
+Durations are drawn from a Weibull distribution, as section 6-2 of the same
+thesis prescribes. The copy of the thesis at hand ends within section 6-2,
+before its own shape and scale and before the metric formulas of its section
+7-1, so the shape, the scale and the formulas below are the project's. The
+shape is 0.8 and the scale one clock period (2.083 ns). A flop upset lasts
+until the flop next loads, which for nearly every flop here is the next edge,
+so one period is the natural scale, and a shape below 1 gives the decreasing
+hazard of transient disturbances with a tail of multi-cycle upsets (about one
+in six lasts three cycles or more). Every drawn duration is rounded up to
+whole cycles, at least one. ``make campaign-long`` runs the same sites and
+upset cycles with a scale of four periods as a sensitivity figure. Both are
+set in the Makefile (``CAMPAIGN_WEIBULL`` and ``CAMPAIGN_LONG_WEIBULL``, shape,
+scale and the scale's unit). An upset of n cycles inverts the bit right after
+a clock edge and holds the inverted value across the next n - 1 edges, after
+which the flop takes its normal next value. Each upset starts on a cycle drawn
+uniformly between cycles 900 and 3,900 of the workload.
 
 Workload
 --------
@@ -379,8 +410,48 @@ The harness (``dv/campaign/jf_campaign.cpp``) runs the Verilator model with
 behavioral models of the monitor, the reset controller, the eight pairs and
 software, and compares every run with one golden run. Software programs the
 recommended configuration: every line has a glitch filter of at least one
-cycle (1 to 4 cycles on most lines, 8 and 15 on others), two escalation
-profiles are active, every event is enabled and the lock is set.
+cycle, two escalation profiles are active, every event is enabled and the
+lock is set. The 256 lines of the default build are set up as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - lines
+     - severity
+     - capture
+     - filter (cycles)
+   * - 0 to 15
+     - fatal
+     - level
+     - 1 to 4
+   * - 16 to 63
+     - fatal
+     - pulse
+     - 1 to 4
+   * - 64 to 127
+     - interrupt (64 to 79 escalating)
+     - pulse
+     - 1 to 4
+   * - 128 to 191
+     - recoverable (128 to 135 escalating)
+     - pulse, level from 184
+     - 1 to 4
+   * - 192 to 223
+     - interrupt
+     - level
+     - 8
+   * - 224 to 239
+     - ignore
+     - pulse
+     - 1 to 4
+   * - 240 to 255
+     - recoverable
+     - pulse
+     - 15
+
+A filter of 1 to 4 cycles means line ``i`` has ``1 + i mod 4``, so 52 lines
+each have 1, 2, 3 and 4 cycles, 32 lines have 8 and 16 lines have 15. In all,
+64 lines are fatal, 96 interrupt, 80 recoverable and 16 ignored.
 
 .. list-table::
    :header-rows: 1
@@ -437,8 +508,8 @@ Each run is classified at the end of its window.
 Because the workload rewrites every log word and lets every timer run out, an
 upset whose effect is still held in state at the end is a miss and never
 counted as masked. Section 7-1 of the thesis names the two figures below.
-Its formulas were not available, so they are computed as the requirement
-words them.
+Its formulas fall outside the copy at hand, so the project defines them as
+follows.
 
 .. list-table::
    :header-rows: 1
@@ -722,3 +793,123 @@ Measured results
 
 The coverage figures come from all 137 counted runs, 132 top-level runs on
 the min and default builds and the five unit testbench runs.
+
+Lockstep comparator
+===================
+
+jf_lsc is verified at its own top level against one transaction-level
+reference model, written from its interface specification alone, with a
+testbench of its own for the bus unit, assertion checkers bound to the
+recovery controller and the safe state, an end-to-end level with the real
+Jackfish-FCU, and a check of its C register header. Its tests run in
+``make test`` on the min, default and max builds of the specification.
+
+Testbench
+---------
+
+``dv/lsc/tb/jf_lsc_tb_top.sv`` instantiates ``jf_lsc`` with these models:
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - behaviour
+   * - core (two copies)
+     - a deterministic interpreter of a small instruction set (ALU
+       operations, loads, stores, device reads and writes, branches and an
+       interrupt from the other inputs) that meets the core contract, with a
+       retire distance of ``RETIRE_DIST``. A fault can be injected into one
+       copy at a chosen cycle: a register bit, an output bit or a retire
+       field, once or recurring.
+   * - system
+     - memory with random latency and random backpressure, in-order read and
+       write responses, optional error responses, and a device region whose
+       reads pop a FIFO and flag any second pop of an entry or a repeated
+       write
+   * - APB host
+     - software, as for Jackfish-FCU
+   * - rollback partner
+     - a behavioral Jackfish-FCU handshake on ``rb_req_i`` and
+       ``pair_isolate_i``, through a random number of cycles
+
+The reference model (``dv/lsc/tb/jf_lsc_ref_pkg.sv``) follows every edge and
+predicts every check edge, freeze, ``mismatch_o`` edge, DRAIN length, restore
+beat, committed retire, ``rb_ack_o`` edge and register value. A checker on the
+system port fails on any write or device read that reaches it before its
+request was checked clean and its retire committed, or twice. Every program
+test ends with the pair's registers and memory compared with a run of the
+interpreter alone. The ``+BREAK=`` option makes one prediction wrong on
+purpose, and every test was seen to fail under at least one setting.
+
+The bus unit's own testbench (``dv/lsc/unit/bus/jf_lsc_bus_tb.sv``) drives
+the unit's ports with random traffic, backpressure, in-order checks and
+releases and stops at random times, against a cycle model of the unit
+written by its designer.
+
+The end-to-end level (``dv/lsc/e2e``) connects ``jf_lsc`` (default build,
+800 MHz) with the real ``jf_fcu`` (16 lines and one pair, or two pairs where
+a spare is needed) on a clock 0.1 to 0.4% off 5/3 of the pair's, with a
+random phase. ``mismatch_o`` drives a recoverable pulse-mode line for pair 0
+and ``fatal_o`` a fatal line. A small model of Jackfish-FCU written from its
+specification checks ``rb_req_o``, ``pair_isolate_o`` and ``err_out_n_o`` on
+every FCU edge.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``startup_boot_pc``, ``registers``, ``register_rules``
+     - start-up from ``BOOT_PC``, reset values, access rules and ``pslverr``
+   * - ``selftest_pass``, ``selftest_fail``, ``selftest_while_running``
+     - the 33 patterns, a failing flag forced through ``u_cmp.group_q``, and
+       a start refused outside STOPPED
+   * - ``program_fault_free``, ``program_backpressure``,
+       ``program_interrupts``
+     - random programs under random latency and backpressure
+   * - ``detection``
+     - single-cycle output faults checked on edge ``t + LAG + 2`` and
+       ``mismatch_o`` on ``t + LAG + 3``
+   * - ``recovery_register``, ``recovery_output``, ``recovery_retire``,
+       ``recovery_recurring``
+     - single faults in one copy at random cycles, recovered by rollbacks,
+       ending with the fault-free registers and memory
+   * - ``rollback_requests``, ``rollback_device_read``,
+       ``device_read_stop_sweep``, ``replay_interrupt``
+     - rollbacks requested for other faults, and device reads across a stop
+       with one pop each
+   * - ``restore_time``
+     - the restore time formula, exact, with an idle and a busy bus
+   * - ``isolate``, ``isolate_during_restore``
+     - isolation in every state, including RESTORE
+   * - ``mismatch_on_rb_req_edge``, ``scrub_commit_race``,
+       ``store_full_same_word``
+     - the collisions of the specification
+   * - ``throughput_writes``, ``throughput_reads``
+     - write and read rates under random backpressure
+   * - ``reset_alone``, ``reset_mid_traffic``, ``reset_first_cycle``,
+       ``fcu_reset_alone``
+     - each reset alone, in mid-traffic and with an access in the first
+       cycle after it
+   * - ``e2e_transient``, ``e2e_recurring``, ``e2e_no_spare``,
+       ``e2e_fcu_reset``
+     - one rollback for a transient fault, every retry to isolation, the
+       no-spare outcome at the error-out pin, and the FCU's reset alone
+       during a rollback handshake
+
+Mutants of jf_lsc
+-----------------
+
+``dv/mutants/lsc_mutants.tsv`` holds jf_lsc's own 30 deliberate bugs, drawn
+with the same script and committed before any run, 15 in control logic and 15
+in data. ``make mutants`` runs them after Jackfish-FCU's table.
+
+Not yet in place
+----------------
+
+jf_lsc's RTL is not counted by ``make coverage``, has no proofs in
+``make formal``, and has not been synthesized or laid out. These are listed
+in ``doc/known_issues.rst``.

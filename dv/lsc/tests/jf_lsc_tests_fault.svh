@@ -297,7 +297,7 @@
   // rb_req_i seen on S to rb_ack_o: D + SW + 3 from FROZEN, D + SW + 4 from RUN
   task test_restore_time();
     prog_cfg_t c;
-    longint e0, ack;
+    longint e0, ack, from_frozen;
     bit ok;
     bring_up();
     make_small_program(60);
@@ -313,6 +313,7 @@
     e0 = next_edge();
     fcu_rollback_measured(ack);
     check_eq("restore time from FROZEN, idle bus, from e0", SW + 7, ack - e0);
+    from_frozen = ack - e0 - 3;
     check_eq("drain cycles, idle bus", 1, model.last_drain_cycles);
 
     // from RUN with an idle bus
@@ -321,8 +322,8 @@
     e0 = next_edge();
     fcu_rollback_measured(ack);
     check_eq("restore time from RUN, idle bus, from e0", SW + 8, ack - e0);
-    measure($sformatf("idle bus: %0d cycles from FROZEN, %0d from RUN, STATE_WORDS %0d", SW + 3,
-                      SW + 4, SW));
+    measure($sformatf("idle bus: rb_req_i seen to rb_ack_o %0d cycles from FROZEN, %0d from RUN, STATE_WORDS %0d",
+                      from_frozen, ack - e0 - 3, SW));
 
     // from RUN with slow reads outstanding and writes queued
     reset_block(2);

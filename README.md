@@ -10,32 +10,48 @@ raise an interrupt and start an alarm that turns fatal unless software
 acknowledges it. Every occurrence is logged with a 64-bit timestamp or counted
 as overflow.
 
-This is release 1.0. It contains the RTL of every unit, the interface
-specification, the top-level testbench with its reference model, the unit
-testbenches, the proofs, the mutant table, the coverage and upset campaign
-flows, the synthesis and layout scripts, and the C register header. The open
-items are in `doc/known_issues.rst`.
+Beside it, jf_lsc is a lockstep comparator for one core pair, with delayed
+checking and checkpoint restore. It meets Jackfish-FCU only through fault
+lines and one pair's rollback handshake.
+
+Release 1.0 of Jackfish-FCU has been followed by two-chain synchronizers on
+every fault line and acknowledge, rules for every parity live time and the
+unused pair state code, and the first version of jf_lsc. No layout has
+passed `make pnr` yet, so no new release is named. The open items are in
+`doc/known_issues.rst`.
 
 ```
  fault_i ──► jf_input ──► jf_policy ──┬─────────────────► jf_core ──► err_out_n_o
- (async)    sync, filter   severity,  │ fatal, interrupt  2 x reaction   rst_req_o
-            occurrence,    escalation │                   2 x error-out
-            status                    │ recoverable       compare, vote
+ (async)    2 chains,     severity,   │ fatal, interrupt  2 x reaction   rst_req_o
+            filter,       escalation  │                   2 x error-out
+            occurrence                │ recoverable       compare, vote
                                       ├──► jf_rollback ──► rb_req_o, pair_isolate_o
                                       │    per-pair sequencers
                                       └──► jf_log ──────► timestamped log, overflow,
                                            voted timestamp  first fault
  APB4 ◄──────────────────────────────► jf_regs ────────► irq_o
                                        policy, config with parity, lock, events
+
+ core M ──► jf_lsc_lag ──► jf_lsc_cmp ──► jf_lsc_ckpt ──► restore to M and C
+        (delay LAG)  ▲     2-stage compare   SECDED safe state, scrub
+ core C ─────────────┘           │
+                                 ▼
+ M's bus ──► jf_lsc_bus ──► system bus     jf_lsc_ctrl ──► mismatch_o, fatal_o,
+            request buffer, store queue,   recovery states  rb_ack_o
+            device reads, replay           ◄── rb_req_i, pair_isolate_i
+ APB4 ◄──► jf_lsc_regs ──► irq_o
 ```
 
 ## Features
 
+Jackfish-FCU:
+
 - 16 to 512 fault lines (a multiple of 16), 1 to 8 lockstep pairs, log depth
   8 to 64. The default build is 256 lines, 8 pairs and 32 entries.
-- Per fault: two-flop synchronizer, glitch filter of 0 to 15 cycles on both
-  edges, level or pulse capture, sticky write-1-to-clear status, software
-  injection ahead of the synchronizer for start-up self-test.
+- Per fault: two synchronizer chains, a glitch filter of 0 to 15 cycles on
+  both edges that counts a sample only when both chains show it, level or
+  pulse capture, sticky write-1-to-clear status, software injection ahead of
+  the synchronizers for start-up self-test.
 - Four severities (ignore, interrupt, recoverable, fatal), a target pair and
   one of four leaky-bucket escalation profiles per fault.
 - Alarm timer with a pending flag, so no interrupt goes unguarded, and a
@@ -45,63 +61,68 @@ items are in `doc/known_issues.rst`.
 - Error-out pin in static or toggling mode, minimum assertion time, release
   only after a software request, a fresh monitor acknowledge and no fatal
   condition.
+- Every acknowledge through two synchronizer chains and two held copies, so
+  an upset is never read as an acknowledge.
 - Duplicated reaction and error-out state compared every cycle, parity on
   configuration, per-fault state, escalation timers, pair state, the log
   queue and store, and a triplicated timestamp counter, with a checker
   self-test register. Every detected upset is a logged internal fatal fault.
 - APB4 register file with a configuration lock and a two-word key unlock.
 
+jf_lsc:
+
+- LAG of 1 to 4 cycles, 16 to 64 state words, 8 to 128 compared outputs, 1
+  to 32 other inputs, a store queue of 4 to 16 entries and up to 8
+  outstanding reads.
+- Two-stage compare in 32-bit groups, detection on edge t+LAG+2, first
+  mismatch syndrome with its cycle, and a 33-pattern comparator self-test.
+- Commit of clean retires only: a SECDED safe state with scrub, writes and
+  device reads that reach the system only after a clean check, exactly once.
+- Replay of a device read across a rollback, so a read with side effects
+  reaches the device once.
+- Recovery states with parity, the four-phase rollback handshake with
+  Jackfish-FCU through two-chain synchronizers, isolation and fatal causes.
+
 ## Documents
 
-- `doc/interface.rst`: ports, registers and timing, to the cycle.
-- `doc/microarchitecture.rst`: units, pipeline and protection.
-- `doc/verification.rst`: testbench, tests, proofs, coverage, mutants and the
-  upset campaign.
+- `doc/interface.rst`: Jackfish-FCU's ports, registers and timing, to the
+  cycle.
+- `doc/lsc_interface.rst`: jf_lsc's ports, core contract, registers and
+  timing.
+- `doc/microarchitecture.rst`: units, pipelines and protection of both.
+- `doc/verification.rst`: testbenches, tests, proofs, coverage, mutants and
+  the upset campaign.
 - `doc/design_review.rst`: cases found in review and the tests that cover
   them.
 - `doc/known_issues.rst`: open items and unmet targets.
-- `sw/jf_fcu_regs.h`: C register header.
+- `sw/jf_fcu_regs.h`, `sw/jf_lsc_regs.h`: C register headers.
 
 ## Build and test
 
 The test command is `bash .ci/run`, which installs what is missing and runs
-`make ci` (lint, elab, test, coverage, formal and mutants). It took 1,125 s on
-a clean clone with 8 cores, which a synthesis and a layout run shared. The
-tools are Verilator 5.052, slang, Yosys 0.69 with read_slang, SymbiYosys with
-yices, eqy with bitwuzla, and a C compiler.
+`make ci` (lint, elab, test, coverage, formal and mutants). The tools are
+Verilator 5.052, slang, Yosys 0.69 with read_slang, SymbiYosys with yices,
+eqy with bitwuzla, and a C compiler. The CI wall time is recorded in
+`doc/verification.rst`.
 
 | target | what it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the min, default and max builds |
-| `make elab` | Yosys elaboration, no latch, loop, undriven or multiply driven net |
-| `make test` | top-level tests on the three builds, the log and rollback unit testbenches, the register header check |
-| `make coverage` | line, branch and cover point coverage of the runs of `make test` |
-| `make formal` | SymbiYosys proofs of the core, rollback, log, input and policy units at small sizes |
-| `make mutants` | the 30 deliberate one-line bugs of `dv/mutants/mutants.tsv`, each against its test or eqy proof |
-| `make synth` | ASAP7 synthesis of the default build, area per unit and worst paths (outside CI) |
-| `make pnr` | layout at 32 lines, 8 pairs and log depth 32 (outside CI) |
+| `make lint` | Verilator `-Wall` and slang on the min, default and max builds of both blocks |
+| `make elab` | Yosys elaboration of both blocks, no latch, loop, undriven or multiply driven net |
+| `make test` | top-level tests of both blocks on three builds each, jf_lsc with Jackfish-FCU end to end, the log, rollback and jf_lsc bus unit testbenches, the register header checks |
+| `make coverage` | line, branch and cover point coverage of Jackfish-FCU in the runs of `make test` |
+| `make formal` | SymbiYosys proofs of Jackfish-FCU's core, rollback, log, input and policy units at small sizes |
+| `make mutants` | the 30 deliberate one-line bugs of each block (`dv/mutants/mutants.tsv`, `dv/mutants/lsc_mutants.tsv`), each against its test or eqy proof |
+| `make synth` | ASAP7 synthesis of Jackfish-FCU's default build, area per unit and worst paths (outside CI) |
+| `make pnr` | layout of Jackfish-FCU at 32 lines, 8 pairs and log depth 32, or at the min build with `PARAMS_pnr="NUM_FAULTS=16 NUM_PAIRS=1 LOG_DEPTH=8"` (outside CI) |
 | `make gl-test`, `make gl-reset` | `fatal_latency_l0` on the synthesized netlist of the layout build, and that netlist leaving reset from X in Icarus (outside CI) |
-| `make campaign` | 2,000 area-weighted single upsets on the default build (outside CI, needs `CAMPAIGN_WEIBULL`) |
+| `make campaign`, `make campaign-long` | 2,000 area-weighted single upsets on the default build, upset durations Weibull with shape 0.8 and a scale of one and four clock periods (outside CI) |
 
-The builds are min (16 lines, 1 pair, log 8), default (256, 8, 32) and max
-(512, 8, 64). The layout keeps 8 pairs and the default log depth, whose store
-is in flops as in the default build, and takes 32 lines, because the default
-build is past 40,000 cells.
+Jackfish-FCU's builds are min (16 lines, 1 pair, log 8), default (256, 8,
+32) and max (512, 8, 64). jf_lsc's are min (LAG 1, 16 words, 8 outputs, 1
+input, 4 queue entries, 1 read), default (2, 40, 64, 16, 8, 4) and max (4,
+64, 128, 32, 16, 8).
 
 ## Measured results
 
-| target | required | measured | source |
-| --- | --- | --- | --- |
-| fatal fault to pin, filter 0 and 15 | 6 and 21 cycles | 6 and 21 on every build, with every line rising, back-to-back APB and all pairs rolling back | `make test`, `fatal_latency_l0`, `fatal_latency_l15` |
-| fatal fault to pin on the netlist | 6 cycles | 6 at each of the test's four measurements, on the synthesized netlist of the 32-line build | `make gl-test` |
-| alarm timeout deviation | 0 | 0 at 1 and 0xFFFFFF cycles | `make test`, `timers_min`, `timers_max` |
-| toggle period deviation | 0 | 0 at 2 and 0xFFFFFE cycles, and with settings written around the release | `make test`, `timers_min`, `timers_max`, `err_cfg_write_release` |
-| occurrences logged or counted as overflow | all | all, audited in every test | `make test` |
-| upsets masked or reported | 99% of 2,000 | not measured with the reference's durations. 99.50% with provisional durations, on the design before its last change | `make campaign`, see `doc/known_issues.rst` |
-| line and branch coverage of `rtl/` | 90% each | 100.0% of lines, 99.4% of branches, 42 of 42 cover points | `make coverage` |
-| mutants killed or proved equivalent | 30 | 30 of 30: 27 killed by their tests, 3 proved equivalent with eqy, none waived | `make mutants` |
-| proofs | | 21 of 21 tasks pass | `make formal` |
-| clock, default build, slow corner | 480 MHz | worst setup slack +245.9 ps at WC and hold slack +30.8 ps at BC, ideal clock, before placement | `make synth` |
-| size, default build | | 137,698 cells, 15,195 flops, 17,789 um2 (synthesized with `-noabc`) | `make synth` |
-| layout, 32 lines | every net routed, no DRC, no negative slack at WC and BC | not completed. After global routing no overflow and +185.7 ps worst setup slack at WC, see `doc/known_issues.rst` | `make pnr` |
-| reset from X on the netlist | every control output known | every one known in reset and for 64 cycles after it, starting from X | `make gl-reset` |
+RESULTS_TABLE
