@@ -1,0 +1,150 @@
+module jf_mutant_lsc_reqbuf_env #(
+    parameter integer STORE_DEPTH = 4
+) (
+    clk,
+    rst_n,
+    stop_i,
+    m_req_valid_i,
+    m_req_write_i,
+    m_req_addr_i,
+    m_req_wdata_i,
+    m_req_strb_i,
+    dev0_base_i,
+    dev0_mask_i,
+    dev1_base_i,
+    dev1_mask_i,
+    read_check_i,
+    pop_i,
+    keep_i,
+    store_valid_i,
+    store_word_i,
+    enq_slot_i,
+    ready_o,
+    fire_o,
+    head_valid_o,
+    head_write_o,
+    head_dev_o,
+    head_checked_o,
+    head_hold_o,
+    head_addr_o,
+    head_wdata_o,
+    head_strb_o,
+    head_parity_o,
+    kept_o,
+    empty_next_o,
+    observed_o
+);
+
+  localparam integer ENTRY_W = 1 + 1 + 32 + 32 + 4 + 1;
+  localparam integer GONE_W = 4;
+  localparam integer OBSERVED_W = 6 + 2 * ENTRY_W + 3 * STORE_DEPTH + GONE_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire stop_i;
+  input wire m_req_valid_i;
+  input wire m_req_write_i;
+  input wire [31:0] m_req_addr_i;
+  input wire [31:0] m_req_wdata_i;
+  input wire [3:0] m_req_strb_i;
+  input wire [31:0] dev0_base_i;
+  input wire [31:0] dev0_mask_i;
+  input wire [31:0] dev1_base_i;
+  input wire [31:0] dev1_mask_i;
+  input wire read_check_i;
+  input wire pop_i;
+  input wire [1:0] keep_i;
+  input wire [STORE_DEPTH-1:0] store_valid_i;
+  input wire [STORE_DEPTH*30-1:0] store_word_i;
+  input wire [STORE_DEPTH-1:0] enq_slot_i;
+  output wire ready_o;
+  output wire fire_o;
+  output wire head_valid_o;
+  output wire head_write_o;
+  output wire head_dev_o;
+  output wire head_checked_o;
+  output wire head_hold_o;
+  output wire [31:0] head_addr_o;
+  output wire [31:0] head_wdata_o;
+  output wire [3:0] head_strb_o;
+  output wire head_parity_o;
+  output wire [1:0] kept_o;
+  output wire empty_next_o;
+  output wire [OBSERVED_W-1:0] observed_o;
+
+  // The proof starts in reset, and the register is the only one with an
+  // initial value.
+  reg started = 1'b0;
+
+  always @(posedge clk) started <= 1'b1;
+
+  // driven from the registers inside the unit by the eqy script
+  wire peek_ready;
+  wire peek_head_valid;
+  wire peek_tail_valid;
+  wire [ENTRY_W-1:0] peek_head;
+  wire [ENTRY_W-1:0] peek_tail;
+  wire peek_head_checked;
+  wire peek_tail_checked;
+  wire [STORE_DEPTH-1:0] peek_head_mask;
+  wire [STORE_DEPTH-1:0] peek_tail_mask;
+  wire peek_tail_same;
+  wire [GONE_W-1:0] peek_gone;
+
+  // The tail's same-word mask is read only while the tail holds a request,
+  // and every request entering the tail writes it, so it is compared there
+  // alone. It is compared twice, cleared and then set where it is not read,
+  // because an unknown valid bit in the gold state of the induction would
+  // otherwise leave a bit of the mask unconstrained.
+  assign observed_o = {
+    peek_ready,
+    peek_head_valid,
+    peek_tail_valid,
+    peek_head,
+    peek_tail,
+    peek_head_checked,
+    peek_tail_checked,
+    peek_head_mask,
+    peek_tail_mask & {STORE_DEPTH{peek_tail_valid}},
+    peek_tail_mask | {STORE_DEPTH{~peek_tail_valid}},
+    peek_tail_same,
+    peek_gone
+  };
+
+  jf_lsc_bus_reqbuf #(
+      .STORE_DEPTH(STORE_DEPTH)
+  ) u_reqbuf (
+      .clk           (clk),
+      .rst_n         (rst_n & started),
+      .stop_i        (stop_i),
+      .m_req_valid_i (m_req_valid_i),
+      .m_req_write_i (m_req_write_i),
+      .m_req_addr_i  (m_req_addr_i),
+      .m_req_wdata_i (m_req_wdata_i),
+      .m_req_strb_i  (m_req_strb_i),
+      .dev0_base_i   (dev0_base_i),
+      .dev0_mask_i   (dev0_mask_i),
+      .dev1_base_i   (dev1_base_i),
+      .dev1_mask_i   (dev1_mask_i),
+      .read_check_i  (read_check_i),
+      .pop_i         (pop_i),
+      .keep_i        (keep_i),
+      .store_valid_i (store_valid_i),
+      .store_word_i  (store_word_i),
+      .enq_slot_i    (enq_slot_i),
+      .ready_o       (ready_o),
+      .fire_o        (fire_o),
+      .head_valid_o  (head_valid_o),
+      .head_write_o  (head_write_o),
+      .head_dev_o    (head_dev_o),
+      .head_checked_o(head_checked_o),
+      .head_hold_o   (head_hold_o),
+      .head_addr_o   (head_addr_o),
+      .head_wdata_o  (head_wdata_o),
+      .head_strb_o   (head_strb_o),
+      .head_parity_o (head_parity_o),
+      .kept_o        (kept_o),
+      .empty_next_o  (empty_next_o)
+  );
+
+endmodule
