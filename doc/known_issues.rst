@@ -10,8 +10,24 @@ the mutants or reading, and limits of the checks, each with its reason.
 
    * - issue
      - reason
-CAMPAIGN_ROWS
-PNR_ROWS
+   * - The one miss of ``make campaign`` (99.95% masked or reported) and of
+       ``make campaign-long`` (99.95%) is run 1547, an upset of
+       ``u_reset_sync.stage2_q`` at cycle 2654 for 1 and 3 cycles. It resets
+       the block, so the pin is asserted again, it is high on cycles where
+       the golden pin is low, reset and rollback requests, an interrupt and
+       a log entry are lost, and software is out of step. It is counted as
+       unsafe. No other run missed.
+     - The reset synchronizer is not protected (see the next row).
+   * - ``make pnr`` at 32 lines, 8 pairs and log depth 32 has not completed
+       in three attempts. The third, on release 1.0's RTL, reached detailed
+       routing with 47,506 cells, no global-route overflow, +265.7 ps worst
+       setup slack at WC after clock tree synthesis and +185.6 ps after
+       global routing, and was killed by the machine running out of memory at
+       60% of its first detailed-routing pass, at 12.9 GB peak, with 4,295
+       violations at that point. The min build was routed instead and passes
+       every check of ``make pnr``.
+     - Test builds of this session shared the 24 GB machine with the
+       router. The 32-line build needs the machine to itself.
    * - A fault line with a glitch filter of 0 whose synchronizer chain is
        stuck raises the chain-disagreement internal fault, which is fatal,
        and the pin cannot be released while the fault stays live.
@@ -19,10 +35,11 @@ PNR_ROWS
    * - The chains of an ignored line are not checked until the line is
        unmasked.
      - An ignored line has no effect at all, by the specification.
-   * - ``make synth`` checks that both core copies survive synthesis, but not
-       that both synchronizer chains of every line and acknowledge do, and it
-       was not rerun on the design with two chains.
-     - Synthesis was kept off the machine while the layout routed.
+   * - ``make synth`` checks that both core copies and all three timestamp
+       copies survive synthesis, but not that both synchronizer chains of
+       every line and acknowledge do. The campaign's own synthesis keeps
+       both chains of every line and acknowledge (its register table).
+     - The check was not added to ``syn/report.tcl`` yet.
    * - An upset of the log FIFO's count that stays within the depth is
        reported for one cycle only, after which entries are silently added or
        dropped. Upsets of the APB transfer flops and ``pready``/``pslverr``
@@ -66,6 +83,12 @@ PNR_ROWS
        designer, which shares the designer's reading of the specification.
      - Only one model per unit was written. Independence rests on the
        top-level reference model.
+   * - Mutant 4 of jf_lsc's table is killed by the bus unit testbench's
+       random stimulus at the max build and seed 1, not by a directed case.
+       The eqy proofs of mutants 2, 13 and 27 run at the smallest sizes, and
+       the proof of 27 compares the check's clean bit only while the check is
+       valid, which is how the controller reads it.
+     - A directed case and larger proofs were not written in this pass.
    * - jf_lsc's RTL is not counted by ``make coverage``, has no proofs in
        ``make formal``, and has not been synthesized or laid out, so its
        800 MHz target is unmeasured.

@@ -905,7 +905,13 @@ Mutants of jf_lsc
 
 ``dv/mutants/lsc_mutants.tsv`` holds jf_lsc's own 30 deliberate bugs, drawn
 with the same script and committed before any run, 15 in control logic and 15
-in data. ``make mutants`` runs them after Jackfish-FCU's table.
+in data. ``make mutants`` runs them after Jackfish-FCU's table. 27 are
+killed by their tests (the jf_lsc top-level tests or the bus unit
+testbench), and three reset values that no logic reads before it loads them
+are proved equivalent with eqy (``dv/mutants/lsc_reqbuf.eqy``,
+``lsc_ckpt.eqy`` and ``lsc_cmp.eqy``, each from reset with every register of
+the unit compared, k-induction of depth 2, at the smallest sizes). None is
+waived.
 
 Not yet in place
 ----------------

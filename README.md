@@ -14,11 +14,12 @@ Beside it, jf_lsc is a lockstep comparator for one core pair, with delayed
 checking and checkpoint restore. It meets Jackfish-FCU only through fault
 lines and one pair's rollback handshake.
 
-Release 1.0 of Jackfish-FCU has been followed by two-chain synchronizers on
-every fault line and acknowledge, rules for every parity live time and the
-unused pair state code, and the first version of jf_lsc. No layout has
-passed `make pnr` yet, so no new release is named. The open items are in
-`doc/known_issues.rst`.
+This is release 1.1 of Jackfish-FCU. It adds two-chain synchronizers on
+every fault line and acknowledge and rules for every parity live time and the
+unused pair state code, and its min build passes `make pnr`. jf_lsc is in its
+first version and is not part of the release: it is tested at its own top
+level and end to end with Jackfish-FCU, but it has not been synthesized or
+laid out. The open items are in `doc/known_issues.rst`.
 
 ```
  fault_i ──► jf_input ──► jf_policy ──┬─────────────────► jf_core ──► err_out_n_o
@@ -125,4 +126,35 @@ input, 4 queue entries, 1 read), default (2, 40, 64, 16, 8, 4) and max (4,
 
 ## Measured results
 
-RESULTS_TABLE
+Jackfish-FCU:
+
+| target | required | measured | source |
+| --- | --- | --- | --- |
+| fatal fault to pin, filter 0 and 15 | 6 and 21 cycles | 6 and 21 on every build, with every line rising, back-to-back APB and all pairs rolling back | `make test`, `fatal_latency_l0`, `fatal_latency_l15` |
+| fatal fault to pin on the netlist | 6 cycles | 6 at each of the test's four measurements, on the synthesized netlist of the routed min build | `make gl-test` |
+| alarm timeout deviation | 0 | 0 at 1 and 0xFFFFFF cycles | `make test`, `timers_min`, `timers_max` |
+| toggle period deviation | 0 | 0 at 2 and 0xFFFFFE cycles, and with settings written around the release | `make test`, `timers_min`, `timers_max`, `err_cfg_write_release` |
+| occurrences logged or counted as overflow | all | all, audited in every test | `make test` |
+| upsets masked or reported | 99% of 2,000 | 99.95% (1 unsafe miss, in the reset synchronizer), upset durations Weibull with shape 0.8 and a scale of one clock period | `make campaign` |
+| upsets masked or reported, durations four times longer | | 99.95% (the same miss), scale of four clock periods, as a sensitivity figure | `make campaign-long` |
+| line and branch coverage of Jackfish-FCU's `rtl/` | 90% each | 100.0% of lines, 100.0% of branches (1 point excluded), 42 of 42 cover points | `make coverage` |
+| mutants killed or proved equivalent | 30 | 30 of 30: 27 killed by their tests, 3 proved equivalent with eqy, none waived | `make mutants` |
+| proofs | | 21 of 21 tasks pass | `make formal` |
+| clock, default build, slow corner | 480 MHz | worst setup slack +234.7 ps at WC and hold slack +30.8 ps at BC, ideal clock, before placement | `make synth` |
+| size, default build | | 140,194 cells, 16,036 flops, 18,291 um2 (synthesized with `-noabc`) | `make synth` |
+| layout, min build (16 lines, 1 pair, log 8) | every net routed, no DRC, no negative slack at WC and BC | every net routed, 0 router DRC violations, worst setup slack +1,215.7 ps at WC, worst hold slack +57.6 ps at BC, 25,635 cells (without fill), 3,281 um2, 43% utilization | `make pnr PARAMS_pnr="NUM_FAULTS=16 NUM_PAIRS=1 LOG_DEPTH=8"` |
+| layout, 32 lines, 8 pairs, log 32 | the same | not completed: detailed routing ran out of memory. Best figures: 47,506 cells, no global-route overflow, +185.6 ps worst setup slack at WC after global routing, see `doc/known_issues.rst` | `make pnr` |
+| reset from X on the netlist | every control output known | every one known in reset and for 64 cycles after it, starting from X, on the routed min build's netlist | `make gl-reset` |
+
+jf_lsc:
+
+| target | required | measured | source |
+| --- | --- | --- | --- |
+| detection | check on edge t+LAG+2, `mismatch_o` on t+LAG+3, at every LAG | exact for 16 single-cycle output faults each at LAG 1, 2 and 4, under random bus traffic | `make test`, `lsc_detection` |
+| commit | no unchecked, early or repeated write or device read at the system port | none in any test, checked on every request by the system-port checker | `make test` |
+| recovery | final registers and memory of a fault-free run after any single fault | equal after every injected register, output and retire fault, and through every retry to isolation with Jackfish-FCU | `make test`, `lsc_recovery_*`, `lsc_e2e_*` |
+| write rate, system always ready | min(1, STORE_DEPTH / (RETIRE_DIST+LAG+3)): 0.667 at min, 1 at default and max | 0.750 at min, 1.000 at default and max | `make test`, `lsc_throughput_writes` |
+| request rate, no same-word hold | one per cycle | 1.000 for read bursts at default and max; 0.909 (default) and 0.923 (max) for alternating reads and writes, see `doc/known_issues.rst` | `make test`, `lsc_throughput_reads` |
+| restore time, idle bus | D + STATE_WORDS + 3 from FROZEN, D = 1 | 20, 44 and 68 cycles at 16, 40 and 64 words, exact | `make test`, `lsc_restore_time` |
+| mutants killed or proved equivalent | 30 | 30 of 30: 27 killed by their tests, 3 proved equivalent with eqy, none waived | `make mutants` |
+| clock | 800 MHz | not measured, no synthesis yet | |
