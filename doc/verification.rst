@@ -601,8 +601,8 @@ two rows may be waived, each with its reason in the table.
        ones have the parity of zero
      - ``pair_timer.eqy``, ``jf_rollback_pair``
 
-A full run took 466 s with eight mutants at a time, as part of ``.ci/run``
-on a clean clone with 8 cores.
+Jackfish-FCU's table is run first and jf_lsc's second, eight mutants at a
+time, as part of ``.ci/run`` (see `Continuous integration`_).
 
 Coverage
 ========
@@ -734,10 +734,10 @@ Continuous integration
 ======================
 
 ``.ci/run`` runs ``make ci``, which is lint, elab, test, coverage, formal
-and mutants. On a clean clone with 8 cores it took 1,125 s, with 204
-tests passed, coverage met, 21 of 21 proofs and 30 of 30 mutants, while a
-synthesis and, for its first minutes, a layout ran beside it. The mutants took
-466 s of it, running beside the tests.
+and mutants, for both blocks. On a clean clone with 8 cores and an empty
+``HOME`` it took 1,308 s, with 341 results passed and none failed, coverage
+met, 21 of 21 proofs, and 30 of 30 mutants in each block's table, while no
+other job ran.
 
 Measured results
 ================
