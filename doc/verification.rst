@@ -771,28 +771,25 @@ Measured results
      - ``make test``, ``log_*`` and the audit in every test
    * - masked or reported upsets
      - at least 99% of 2,000
-     - not measured with the thesis durations. With a provisional Weibull
-       shape of 0.7 and scale of one cycle, 99.50%, and 0.25% undetected
-       unsafe, on the design before the empty queue slot was made to clear
-       on every cycle (see known issues)
-     - ``make campaign``
+     - 99.95%, and 0.05% undetected unsafe (the reset synchronizer, see
+       known issues). 99.95% and 0.05% with a scale of four periods
+     - ``make campaign``, ``make campaign-long``
    * - RTL line coverage
      - at least 90%
-     - 100.0% (137 of 137 points, one more excluded)
+     - 100.0% (139 of 139 points, one more excluded)
      - ``make coverage``
    * - RTL branch coverage
      - at least 90%
-     - 99.4% (173 of 174 points). The miss is the branch of
-       ``jf_rollback_pair`` for an undefined state code, which only an upset
-       reaches and the specification does not define
+     - 100.0% (184 of 184 points)
      - ``make coverage``
    * - test plan cover points
      - every one hit
      - 42 of 42
      - ``make coverage``
 
-The coverage figures come from all 137 counted runs, 132 top-level runs on
-the min and default builds and the five unit testbench runs.
+The coverage figures come from all 163 counted runs, the top-level runs on
+the min and default builds and the five runs of the log and rollback unit
+testbenches.
 
 Lockstep comparator
 ===================
