@@ -398,25 +398,41 @@ campaign-long:
 SYNTH_BUILD ?= /tmp/jf_synth
 PNR_BUILD ?= /tmp/jf_pnr
 FLOW_CORES ?= $(NPROC)
+# $(1) build folder, $(2) flow variant, $(3) config, $(4) file list, $(5) parameters
 FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(1) -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(CURDIR)/syn/config.mk JF_ROOT=$(CURDIR) JF_FILELIST=$(abspath $(RTL_F)) NUM_CORES=$(FLOW_CORES) FLOW_VARIANT=$(2) $(3)
+	DESIGN_CONFIG=$(CURDIR)/$(3) JF_ROOT=$(CURDIR) JF_FILELIST=$(abspath $(4)) NUM_CORES=$(FLOW_CORES) \
+	FLOW_VARIANT=$(2) $(5)
+
+# $(1) build folder, $(2) flow variant, $(3) config, $(4) file list, $(5) parameters,
+# $(6) last flow step, $(7) check script
+define flow_recipe
+	@test -d "$(FLOW_HOME)" || { echo "$@: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(1)
+	$(call FLOW,$(1),$(2),$(3),$(4),$(5)) $(6)
+	$(call FLOW,$(1),$(2),$(3),$(4),$(5)) run RUN_SCRIPT=$(CURDIR)/$(7) RUN_LOG_NAME_STEM=$(basename $(notdir $(7)))
+endef
 
 # Lay out a reduced size, because the default build is past 40,000 cells.
 PARAMS_pnr := NUM_FAULTS=32 NUM_PAIRS=8 LOG_DEPTH=32
+LSC_SYNTH_BUILD ?= /tmp/jf_lsc_synth
+LSC_PNR_BUILD ?= /tmp/jf_lsc_pnr
 
-synth:
-	@test -d "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(SYNTH_BUILD)
-	$(call FLOW,$(SYNTH_BUILD),synth,$(PARAMS_default)) synth
-	$(call FLOW,$(SYNTH_BUILD),synth,$(PARAMS_default)) run \
-		RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=report
+.PHONY: synth-fcu synth-lsc pnr-fcu pnr-lsc
+synth: synth-fcu synth-lsc
+pnr: pnr-fcu pnr-lsc
 
-pnr:
-	@test -d "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(PNR_BUILD)
-	$(call FLOW,$(PNR_BUILD),pnr,$(PARAMS_pnr)) finish
-	$(call FLOW,$(PNR_BUILD),pnr,$(PARAMS_pnr)) run \
-		RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=pnr_check
+synth-fcu:
+	$(call flow_recipe,$(SYNTH_BUILD),synth,syn/config.mk,$(RTL_F),$(PARAMS_default),synth,syn/report.tcl)
+
+pnr-fcu:
+	$(call flow_recipe,$(PNR_BUILD),pnr,syn/config.mk,$(RTL_F),$(PARAMS_pnr),finish,syn/pnr_check.tcl)
+
+# jf_lsc, default build, from its own config and SDC
+synth-lsc:
+	$(call flow_recipe,$(LSC_SYNTH_BUILD),synth,syn/lsc/config.mk,$(LSC_RTL_F),,synth,syn/report.tcl)
+
+pnr-lsc:
+	$(call flow_recipe,$(LSC_PNR_BUILD),pnr,syn/lsc/config.mk,$(LSC_RTL_F),,finish,syn/pnr_check.tcl)
 
 # gate level, outside CI, on the netlist that make pnr synthesized
 

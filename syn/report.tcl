@@ -46,8 +46,9 @@ puts [format "%-14s %8d %8d %12.1f" total $total_cells $total_flops $total_area]
 proc count_flops { prefix } {
   set count 0
   foreach inst [[ord::get_db_block] getInsts] {
-    set name [string map {. /} [$inst getName]]
-    if { [string match "$prefix/*" $name] && [[$inst getMaster] isSequential] } {
+    set name [string map {. / \\ {}} [$inst getName]]
+    if { ([string match "$prefix/*" $name] || [string match "$prefix\\\[*" $name])
+         && [[$inst getMaster] isSequential] } {
       incr count
     }
   }
@@ -56,11 +57,19 @@ proc count_flops { prefix } {
 
 # redundant copies must survive as separate flops
 puts ""
-foreach copies {
-  {u_core/u_reaction_a u_core/u_reaction_b}
-  {u_core/u_errout_a u_core/u_errout_b}
-  {u_log/u_ts_a u_log/u_ts_b u_log/u_ts_c}
-} {
+if { $::env(DESIGN_NAME) == "jf_lsc" } {
+  # both core-facing compare inputs
+  set groups {
+    {u_cmp/m_q u_cmp/c_q}
+  }
+} else {
+  set groups {
+    {u_core/u_reaction_a u_core/u_reaction_b}
+    {u_core/u_errout_a u_core/u_errout_b}
+    {u_log/u_ts_a u_log/u_ts_b u_log/u_ts_c}
+  }
+}
+foreach copies $groups {
   set counts {}
   foreach copy $copies {
     lappend counts [count_flops $copy]
