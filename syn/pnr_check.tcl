@@ -42,10 +42,15 @@ if { $violations != 0 } {
   lappend failures "$violations router violations"
 }
 
+# every input port has a delay and every endpoint is timed
+if { ![check_setup -verbose -no_input_delay -unconstrained_endpoints] } {
+  lappend failures "unconstrained ports or endpoints"
+}
+
 # setup and hold at both corners
 foreach corner $::env(CORNERS) {
   foreach {delay check} {max setup min hold} {
-    set paths [find_timing_paths -path_delay $delay -corner $corner]
+    set paths [find_timing_paths -path_delay $delay -corner $corner -sort_by_slack]
     if { [llength $paths] == 0 } {
       lappend failures "no $check path timed at $corner"
       continue

@@ -80,6 +80,11 @@ foreach copies $groups {
   }
 }
 
+# every input port has a delay and every endpoint is timed
+if { ![check_setup -verbose -no_input_delay -unconstrained_endpoints] } {
+  lappend failures "unconstrained ports or endpoints"
+}
+
 set latches [llength [all_registers -level_sensitive]]
 puts "latches: $latches"
 if { $latches != 0 } {
