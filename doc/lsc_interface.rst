@@ -413,8 +413,9 @@ leaves the buffer:
 
 * a write, into the store queue when the queue is not full;
 * a read outside both device regions, to the system port when fewer than
-  ``MAX_READS`` reads are outstanding and no store queue entry holds a write to
-  the same word address (``addr[31:2]``);
+  ``MAX_READS`` reads are in flight (on the system port or outstanding) or one
+  of them gets its response at that edge, and no store queue entry holds a
+  write to the same word address (``addr[31:2]``);
 * a read inside a device region, as described under `Device reads and
   replay`_.
 
@@ -431,17 +432,30 @@ no earlier than edge ``t + RETIRE_DIST + LAG + 3``, so with one write request
 per cycle the queue sustains ``min(1, STORE_DEPTH / (RETIRE_DIST + LAG + 3))``
 writes per cycle: 4/6 at min, one at default and one at max.
 
-The parity of the head is checked as it issues. A parity error is a fatal
-cause (``QUEUE_PARITY``) and the write does not issue.
+The parity of the head is checked at every edge E at which the head is
+both checked and released, whether or not the system port takes it on E,
+and while the pair is stopped too. A parity error on E is the fatal cause
+``QUEUE_PARITY``: the write does not issue, and the cause is recorded and
+FAILED entered on edge ``E + 1``.
 
 System port
 -----------
 
 ``sys_req_*`` come from one request register. A request stays on the port,
-unchanged, until ``sys_req_ready_i`` is 1 at an edge. A write at the store
-queue head that may issue takes the register before a read. With the system
-always ready and no same-word hold, one request per cycle is accepted from M
-and the queue issues one entry per cycle.
+unchanged, until ``sys_req_ready_i`` is 1 at an edge. The register takes a
+new request at an edge at which it is empty or its request is accepted. A
+read that leaves the request buffer at that edge takes it first, and a write
+at the store queue head that may issue takes it only when no read leaves.
+While the register is free, a write that may issue therefore waits only at
+edges at which a read leaves the buffer.
+
+With the system always ready and no same-word hold, M's requests are accepted
+at one per cycle for reads, writes and any mix of the two, as long as the read
+limit and the store queue have room. A read is in flight from the edge it
+leaves the request buffer to the edge its response arrives. A write holds a
+queue slot from the edge it enters the queue to the edge it issues, and the
+store queue rate above assumes that its retire comes ``RETIRE_DIST`` cycles
+after its request.
 
 A read is outstanding from the edge its request is accepted by the system to
 the edge its response arrives. Read responses arrive in read request order
@@ -474,8 +488,9 @@ through the delay line and the restarted pair reaches the same device read
 first. That read waits as above and is then answered from the replay register
 instead of the system: ``m_rsp_valid_o`` is 1 with the replay's data and
 error for one cycle. If its address differs from the replay's, it is not
-answered, and the fatal cause ``REPLAY`` is raised. A device read therefore
-reaches the system exactly once.
+answered, and the fatal cause ``REPLAY`` is recorded and FAILED entered on
+the edge after the one on which a matching read would have been answered. A
+device read therefore reaches the system exactly once.
 
 Stop
 ----
@@ -710,7 +725,9 @@ Register map
      - 0
      - ``STATE`` [2:0], ``CAUSE`` [11:8] (sticky, one bit per fatal cause:
        ``ECC`` 0, ``QUEUE_PARITY`` 1, ``STATE_PARITY`` 2, ``REPLAY`` 3),
-       ``REPLAY`` [16] (a device read is in flight or its replay is held), ``HOLD`` [17] (the zero hold is set)
+       ``REPLAY`` [16] (a device read is in flight or its replay is held),
+       ``HOLD`` [17] (the zero hold is set: 1 from the stop edge until the
+       edge on which the replay is released)
    * - 0x010
      - ``BOOT_PC``
      - RW

@@ -489,8 +489,8 @@ The head leaves the buffer as follows:
 
 * A write enters the store queue when the queue is not full.
 * A read outside the device regions loads the system port register when the
-  read tracker has room, no same-word hold applies, the port register is free
-  and no cleared write is waiting.
+  read tracker has room, no same-word hold applies and the port register is
+  free.
 * A device read goes through the device-read gate.
 
 On a stop the buffer is emptied, apart from writes at its front that are
@@ -510,13 +510,13 @@ because a checked write can still wait in the request buffer, and they are
 ``log2(STORE_DEPTH) + 1`` bits wide.
 
 The head issues into the system port register when it is valid, each count is
-non-zero or steps up in the same cycle, its parity is good and the port
-register is free. A write can therefore leave on the commit
-edge itself, which is edge ``t + RETIRE_DIST + LAG + 3`` at the earliest for a
-write accepted at t. On issue the occupancy and both counts drop by one. The
-parity of the head is computed combinationally. A failure while the head is
-cleared sets an error flop, the write does not issue, and the controller
-enters FAILED with cause ``QUEUE_PARITY`` on the next edge.
+non-zero or steps up in the same cycle, its parity is good, the port register
+is free and no read leaves the request buffer. A write can therefore leave on
+the commit edge itself, which is edge ``t + RETIRE_DIST + LAG + 3`` at the
+earliest for a write accepted at t. On issue the occupancy and both counts
+drop by one. The parity of the head is computed combinationally. A failure
+while the head is cleared sets an error flop, the write does not issue, and
+the controller enters FAILED with cause ``QUEUE_PARITY`` on the next edge.
 
 On a stop the queue keeps those of the first ``min(checked, released)`` writes
 that it holds, moves the write pointer behind them, and sets both counts to the
@@ -526,9 +526,21 @@ System port and read tracker
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``sys_req_*`` come from one register. It is loaded when it is empty or accepted
-on the same edge, by a cleared write first, then a normal read, then a device
-read. A read loads zero data and strobes. The read tracker has three counts of
-``ceil(log2(MAX_READS + 2))`` bits.
+on the same edge, by a normal read leaving the request buffer first, then a
+cleared write. A device read loads it only when it is empty and the queue is
+empty. A read loads zero data and strobes.
+
+Reads go first because a read that waits keeps the request buffer full, so
+``m_req_ready_o`` falls and M loses a cycle, while a cleared write that waits
+only stays in the queue. With writes first, alternating reads and writes to
+distinct words would meet at the port every few writes and lose about one
+cycle in eleven at the default build. The order also keeps the commit out of
+the buffer's pop, so no path runs from the check register into the request
+buffer's entries. With the port free, a cleared write is held back only while
+a read leaves the buffer at every edge, which takes an unbroken run of reads
+within the read limit.
+
+The read tracker has three counts of ``ceil(log2(MAX_READS + 2))`` bits.
 
 .. list-table::
    :header-rows: 1

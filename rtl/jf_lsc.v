@@ -113,6 +113,7 @@ module jf_lsc #(
   wire                  m_rsp_error;
   wire                  m_run;
   wire                  in_hold;
+  wire                  hold_set;
 
   // check results
   wire                  mismatch_now;
@@ -299,6 +300,7 @@ module jf_lsc #(
       .sys_wrsp_valid_i  (sys_wrsp_valid_i),
       .sys_wrsp_error_i  (sys_wrsp_error_i),
       .in_hold_o         (in_hold),
+      .hold_set_o        (hold_set),
       .drained_o         (drained),
       .queue_parity_err_o(queue_parity_err),
       .replay_fatal_o    (replay_fatal),
@@ -381,7 +383,7 @@ module jf_lsc #(
       .state_i          (state),
       .cause_i          (cause),
       .replay_held_i    (replay_held),
-      .in_hold_i        (in_hold),
+      .in_hold_i        (hold_set),
       .freeze_mismatch_i(freeze_mismatch),
       .group_flags_i    (group_flags),
       .ecc_corrected_i  (ecc_corrected),

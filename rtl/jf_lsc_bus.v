@@ -36,6 +36,7 @@ module jf_lsc_bus #(
     input  wire        sys_wrsp_valid_i,
     input  wire        sys_wrsp_error_i,
     output wire        in_hold_o,
+    output wire        hold_set_o,
     output wire        drained_o,
     output wire        queue_parity_err_o,
     output wire        replay_fatal_o,
@@ -199,12 +200,14 @@ module jf_lsc_bus #(
       ((released_q != COUNT_ZERO) | release_write);
   assign head_bad = store_parity_q[store_rd_q] ^ (^{1'b1, head_addr, head_wdata, head_strb});
 
-  // port arbitration, a cleared write first
+  // Port arbitration, a read leaving the buffer first. A write that waits
+  // only stays in the queue, while a read that waits fills the request buffer
+  // and costs M a cycle. It also keeps the commit off the path into the
+  // request buffer's entries.
   assign port_free = ~sys_valid_q | sys_req_ready_i;
-  assign write_go = head_cleared & ~head_bad & port_free;
+  assign read_go = buf_valid & ~buf_write & ~buf_dev & ~buf_hold & read_room & port_free & ~stop_i;
+  assign write_go = head_cleared & ~head_bad & port_free & ~read_go;
   assign enq = buf_valid & buf_write & (store_count_q != COUNT_FULL) & ~stop_i;
-  assign read_go = buf_valid & ~buf_write & ~buf_dev & ~buf_hold & read_room & port_free &
-      ~head_cleared & ~stop_i;
   assign dev_ready = buf_valid & ~buf_write & buf_dev & buf_checked & ~sys_valid_q &
       (store_count_q == COUNT_ZERO) & reads_idle & ~stop_i;
   assign dev_go = dev_ready & ~replay_valid;
@@ -235,6 +238,7 @@ module jf_lsc_bus #(
       .m_rsp_data_o    (m_rsp_data_o),
       .m_rsp_error_o   (m_rsp_error_o),
       .in_hold_o       (in_hold_o),
+      .hold_set_o      (hold_set_o),
       .replay_held_o   (replay_held_o),
       .replay_fatal_o  (replay_fatal_o)
   );
@@ -330,16 +334,16 @@ module jf_lsc_bus #(
       sys_strb_q  <= 4'd0;
     end else begin
       sys_valid_q <= sys_valid_d;
-      if (write_go) begin
-        sys_write_q <= 1'b1;
-        sys_addr_q  <= head_addr;
-        sys_wdata_q <= head_wdata;
-        sys_strb_q  <= head_strb;
-      end else if (read_go || dev_go) begin
+      if (read_go || dev_go) begin
         sys_write_q <= 1'b0;
         sys_addr_q  <= buf_addr;
         sys_wdata_q <= 32'd0;
         sys_strb_q  <= 4'd0;
+      end else if (write_go) begin
+        sys_write_q <= 1'b1;
+        sys_addr_q  <= head_addr;
+        sys_wdata_q <= head_wdata;
+        sys_strb_q  <= head_strb;
       end
     end
   end

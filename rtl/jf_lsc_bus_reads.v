@@ -22,6 +22,7 @@ module jf_lsc_bus_reads #(
     output wire [31:0] m_rsp_data_o,
     output wire        m_rsp_error_o,
     output wire        in_hold_o,
+    output wire        hold_set_o,
     output wire        replay_held_o,
     output wire        replay_fatal_o
 );
@@ -134,6 +135,7 @@ module jf_lsc_bus_reads #(
 
   // the hold reaches the delay line on the stop edge itself
   assign in_hold_o = hold_q | (stop_i & reserved);
+  assign hold_set_o = hold_q;
   assign replay_held_o = reserved;
   assign replay_fatal_o = fatal_q;
 

@@ -239,6 +239,7 @@ module jf_lsc_bus_tb;
 
   // statistics of the current test
   int accept_edges[$];
+  int ready_edges[$];
   int load_edges[$];
   int replay_answers;
   int kept_writes;
@@ -596,7 +597,6 @@ module jf_lsc_bus_tb;
     port_free = md_port < 0 || sys_req_ready_i;
     head_cleared = md_store.size() > 0 && cleared(md_store[0]);
     head_bad = head_cleared && reqs[md_store[0]].bad;
-    write_go = head_cleared && !head_bad && port_free;
     enq = 1'b0;
     read_go = 1'b0;
     dev_go = 1'b0;
@@ -607,7 +607,7 @@ module jf_lsc_bus_tb;
       if (reqs[head].write) begin
         enq = md_store.size() < STORE_DEPTH;
       end else if (!reqs[head].dev) begin
-        read_go = !same_word_queued(head) && room && port_free && !head_cleared;
+        read_go = !same_word_queued(head) && room && port_free;
       end else if (reqs[head].check_edge >= 0 && reqs[head].check_edge < e && md_port < 0 &&
                    md_store.size() == 0 && md_flight.size() == 0) begin
         if (!rp_valid) dev_go = 1'b1;
@@ -615,6 +615,9 @@ module jf_lsc_bus_tb;
         else replay_bad = 1'b1;
       end
     end
+
+    // a read leaving the buffer takes the port before a cleared write
+    write_go = head_cleared && !head_bad && port_free && !read_go;
 
     // system port register
     if (md_port >= 0 && sys_req_ready_i) begin
@@ -817,6 +820,7 @@ module jf_lsc_bus_tb;
     model_edge(fire, fire_seq);
 
     // system acceptance and responses
+    if (sys_req_ready_i) ready_edges.push_back(edge_now + 1);
     port_was_valid = sys_req_valid_o;
     port_was_taken = sys_req_valid_o && sys_req_ready_i;
     sys_outstanding_was = sys_outstanding;
@@ -967,6 +971,7 @@ module jf_lsc_bus_tb;
     sys_writes.delete();
     dev_pops = 0;
     accept_edges.delete();
+    ready_edges.delete();
     load_edges.delete();
     replay_answers = 0;
     kept_writes = 0;
@@ -1113,25 +1118,75 @@ module jf_lsc_bus_tb;
     finish_test("read burst rate");
   endtask
 
-  // requests to distinct words, half writes, the system always ready, so
-  // both the queue and the read limit allow one request per cycle at every
-  // build with STORE_DEPTH >= RETIRE_DIST + LAG + 3 and MAX_READS >= 2
+  // Alternating writes and reads to distinct words at read latencies 1 to 4,
+  // without and with backpressure. The target is one request per cycle unless
+  // the read limit or the queue bounds it. A read is in flight for lat + 1
+  // edges. A write retires after the read before it, which this core retires
+  // lat + 3 edges after accepting it, so the write holds its queue slot for
+  // max(RETIRE_DIST, lat + 3) + LAG + 3 edges, and one more when it yields
+  // the port to a read.
   task automatic test_mixed_rate();
-    int  half;
+    int  first;
+    int  last;
+    int  span;
+    int  ready;
     real rate;
-    start(9);
-    quiet_knobs();
-    prog.delete();
-    for (int index = 0; index < 240; index++) add(index % 2 == 0 ? K_STORE : K_LOAD, index);
-    run_program(4000);
-    half = accept_edges.size() / 2;
-    rate = real'(accept_edges.size() - 1 - half) /
-        real'(accept_edges[accept_edges.size()-1] - accept_edges[half]);
-    $display("  alternating burst: %0.3f per cycle accepted", rate);
-    if (STORE_DEPTH >= WRITE_PERIOD && MAX_READS >= 2 && rate < 0.99) begin
-      error($sformatf("alternating rate %0.3f below one per cycle", rate));
+    real target;
+    real read_bound;
+    real queue_bound;
+    for (int lat = 1; lat <= 4; lat++) begin
+      for (int busy = 0; busy <= 30; busy += 30) begin
+        start(9 + lat + busy);
+        quiet_knobs();
+        lat_min = lat;
+        lat_max = lat;
+        p_busy  = busy;
+        prog.delete();
+        for (int index = 0; index < 400; index++) add(index % 2 == 0 ? K_STORE : K_LOAD, index);
+        run_program(8000);
+
+        // steady state, the middle half of the accepted requests
+        first = accept_edges.size() / 4;
+        last = accept_edges.size() - 1 - first;
+        span = accept_edges[last] - accept_edges[first];
+        rate = real'(last - first) / real'(span);
+        read_bound = 2.0 * real'(MAX_READS) / real'(lat + 1);
+        queue_bound = 2.0 * real'(STORE_DEPTH) /
+            real'(((RETIRE_DIST > lat + 3) ? RETIRE_DIST : lat + 3) + LAG + 3 + 1);
+        target = 1.0;
+        if (read_bound < target) target = read_bound;
+        if (queue_bound < target) target = queue_bound;
+
+        if (busy == 0) begin
+          $display("  alternating, latency %0d: %0.3f per cycle accepted, target %0.3f", lat, rate,
+                   target);
+          // at one per cycle not a single edge may go without a request
+          if ((target >= 1.0 && span != last - first) || rate < target - 0.01) begin
+            error($sformatf("alternating rate %0.3f below %0.3f at latency %0d", rate, target, lat
+                  ));
+          end
+        end else begin
+          // the system takes at most one request per ready cycle
+          ready = 0;
+          foreach (ready_edges[i]) begin
+            if (ready_edges[i] > accept_edges[first] && ready_edges[i] <= accept_edges[last])
+              ready++;
+          end
+          target = target * real'(ready) / real'(span);
+          $display("  alternating, latency %0d, system ready %0.2f: %0.3f per cycle accepted", lat,
+                   real'(ready) / real'(span), rate);
+          if (rate < 0.95 * target) begin
+            error($sformatf(
+                  "alternating rate %0.3f under backpressure, below 0.95 of %0.3f at latency %0d",
+                  rate,
+                  target,
+                  lat
+                  ));
+          end
+        end
+        finish_test($sformatf("alternating burst, latency %0d, %0d%% busy", lat, busy));
+      end
     end
-    finish_test("alternating burst");
   endtask
 
   // a full queue with a same-word read waiting, then a long system stall
@@ -1203,6 +1258,28 @@ module jf_lsc_bus_tb;
       error($sformatf("expected one replay answer, saw %0d", replay_answers));
     end
     finish_test($sformatf("stop %0d edges after a device read issued", offset));
+  endtask
+
+  // Two reads wait behind a read held at the buffer head for a few cycles, so
+  // the second enters the tail. Their checks come after both have left, and a
+  // device read follows as soon as they retire. A check that went astray would
+  // let the device read issue before its own check.
+  task automatic test_tail_checks(int stall);
+    start(70 + stall);
+    quiet_knobs();
+    prog.delete();
+    add(K_LOAD, 1);
+    add(K_LOAD, 2);
+    add(K_LOAD, 3);
+    add(K_DEV, 0);
+    add(K_LOAD, 4);
+    while (reqs.size() < 1) cycle();
+    p_busy = 100;
+    for (int i = 0; i < stall; i++) cycle();
+    p_busy = 0;
+    run_program(2000);
+    if (!dev_seen.exists(3)) error("the device read never reached the system");
+    finish_test($sformatf("reads in the tail behind a head held %0d cycles", stall));
   endtask
 
   // a device read still waiting for its check at the stop is dropped
@@ -1330,6 +1407,7 @@ module jf_lsc_bus_tb;
     test_stop_stalled();
     for (int offset = 0; offset <= 7; offset++) test_replay(offset);
     test_device_waiting();
+    for (int stall = 1; stall <= 3; stall++) test_tail_checks(stall);
     test_replay_mismatch();
     test_parity();
     test_random("random, light backpressure", 101, 3000, 10, 3, 0, 10, 16);
