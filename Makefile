@@ -107,8 +107,11 @@ UNIT_CONFIGS_lsc_bus := min default max
 UNIT_PARAMS_lsc_bus_min := STORE_DEPTH=4 MAX_READS=1 LAG=1 RETIRE_DIST=2
 UNIT_PARAMS_lsc_bus_default := STORE_DEPTH=8 MAX_READS=4 LAG=2 RETIRE_DIST=2
 UNIT_PARAMS_lsc_bus_max := STORE_DEPTH=16 MAX_READS=8 LAG=4 RETIRE_DIST=2
-# jf_lsc's RTL is not yet counted by make coverage
+# Units counted by make coverage. The bus unit adds no point to jf_lsc's
+# top-level runs, but its random stimulus at all three sizes must also leave
+# the excluded bus points unhit.
 COVERAGE_UNITS := rollback log
+LSC_COVERAGE_UNITS := lsc_bus
 unit_dir = $(or $(UNIT_DIR_$(1)),dv/unit/$(1))
 UNIT_RESULTS := $(foreach unit,$(UNITS),$(foreach config,$(UNIT_CONFIGS_$(unit)),$(RESULTS)/unit/$(config)/$(unit).res))
 
@@ -194,7 +197,7 @@ $(RESULTS)/unit/$(2)/$(1).res: $(SIM_SOURCES)
 	@rm -rf $(OUT)/unit/$(1)/$(2); mkdir -p $(OUT)/unit/$(1)/$(2) $$(@D)
 	@echo "build unit $(1) $(2)"
 	@log=$(OUT)/unit/$(1)/$(2)/run.log; \
-	if $(VERILATOR_SIM) $(if $(filter $(1),$(COVERAGE_UNITS)),$(COVERAGE_FLAGS)) --top-module $(UNIT_TOP_$(1)) \
+	if $(VERILATOR_SIM) $(if $(filter $(1),$(COVERAGE_UNITS) $(LSC_COVERAGE_UNITS)),$(COVERAGE_FLAGS)) --top-module $(UNIT_TOP_$(1)) \
 		-Mdir $(OUT)/unit/$(1)/$(2) -F $(call unit_dir,$(1))/tb.f $(addprefix -G,$(UNIT_PARAMS_$(1)_$(2))) \
 		> $(OUT)/unit/$(1)/$(2)/build.log 2>&1; then \
 		timeout $(TEST_TIMEOUT) $(OUT)/unit/$(1)/$(2)/V$(UNIT_TOP_$(1)) $(SIM_ARGS) \
@@ -215,7 +218,7 @@ $(HEADER_RESULT): $(SIM_SOURCES)
 		dv/sw/regmap_dump.sv \
 		&& $(SW_OUT)/regmap/regmap_dump +verilator+quiet | grep -E '^[A-Za-z_][A-Za-z0-9_]*[[:space:]]' | sort > $(SW_OUT)/rtl.txt \
 		&& $(CC) -std=c99 -Wall -Wextra -Werror -Isw -o $(SW_OUT)/header_dump dv/sw/header_dump.c \
-		&& $(SW_OUT)/header_dump | sort > $(SW_OUT)/header.txt; } > $(SW_OUT)/build.log 2>&1; \
+		&& $(SW_OUT)/header_dump fcu | sort > $(SW_OUT)/header.txt; } > $(SW_OUT)/build.log 2>&1; \
 	echo $$? > $(SW_OUT)/build.rc
 	@$(call judge,regmap_header,default,$@,[ "$$(cat $(SW_OUT)/build.rc)" = 0 ] && [ -s $(SW_OUT)/rtl.txt ] \
 		&& diff $(SW_OUT)/rtl.txt $(SW_OUT)/header.txt > $(SW_OUT)/diff.txt 2>&1,see $(SW_OUT))
@@ -229,8 +232,8 @@ $(LSC_HEADER_RESULT): $(SIM_SOURCES)
 	@{ $(VERILATOR) --binary -j $(SIM_JOBS) -Irtl/include -Mdir $(LSC_SW_OUT)/regmap -o lsc_regmap_dump \
 		dv/sw/lsc_regmap_dump.sv \
 		&& $(LSC_SW_OUT)/regmap/lsc_regmap_dump +verilator+quiet | grep -E '^[A-Za-z_][A-Za-z0-9_]*[[:space:]]' | sort > $(LSC_SW_OUT)/rtl.txt \
-		&& $(CC) -std=c99 -Wall -Wextra -Werror -Isw -o $(LSC_SW_OUT)/lsc_header_dump dv/sw/lsc_header_dump.c \
-		&& $(LSC_SW_OUT)/lsc_header_dump | sort > $(LSC_SW_OUT)/header.txt; } > $(LSC_SW_OUT)/build.log 2>&1; \
+		&& $(CC) -std=c99 -Wall -Wextra -Werror -Isw -o $(LSC_SW_OUT)/header_dump dv/sw/header_dump.c \
+		&& $(LSC_SW_OUT)/header_dump lsc | sort > $(LSC_SW_OUT)/header.txt; } > $(LSC_SW_OUT)/build.log 2>&1; \
 	echo $$? > $(LSC_SW_OUT)/build.rc
 	@$(call judge,lsc_regmap_header,default,$@,[ "$$(cat $(LSC_SW_OUT)/build.rc)" = 0 ] && [ -s $(LSC_SW_OUT)/rtl.txt ] \
 		&& diff $(LSC_SW_OUT)/rtl.txt $(LSC_SW_OUT)/header.txt > $(LSC_SW_OUT)/diff.txt 2>&1,see $(LSC_SW_OUT))
@@ -248,6 +251,9 @@ LSC_TB_TOP := jf_lsc_tb_top
 LSC_TESTS_LIST := dv/lsc/tests.list
 LSC_KNOWN_FAILURES := dv/lsc/known_failures.list
 LSC_CHECKERS_F := $(wildcard dv/lsc/checkers/checkers.f)
+# As for Jackfish-FCU, the max build is not counted. With counters it hit no
+# point that min and default miss and took a third longer to build.
+LSC_COVERAGE_CONFIGS ?= min default
 
 LSC_LINT_TARGETS := $(addprefix lint-lsc-,$(LSC_CONFIGS))
 LSC_ELAB_TARGETS := $(addprefix elab-lsc-,$(LSC_CONFIGS))
@@ -287,7 +293,8 @@ LSC_TB_BINARIES := $(foreach config,$(LSC_CONFIGS),$(OUT)/lsc_tb/$(config)/V$(LS
 $(LSC_TB_BINARIES): $(OUT)/lsc_tb/%/V$(LSC_TB_TOP): $(SIM_SOURCES)
 	@rm -rf $(@D); mkdir -p $(@D)
 	@echo "build lsc tb $*"
-	@$(VERILATOR_SIM) --top-module $(LSC_TB_TOP) -Mdir $(@D) -F dv/lsc/tb/tb.f -F $(LSC_RTL_F) \
+	@$(VERILATOR_SIM) $(if $(filter $*,$(LSC_COVERAGE_CONFIGS)),$(COVERAGE_FLAGS)) --top-module $(LSC_TB_TOP) \
+		-Mdir $(@D) -F dv/lsc/tb/tb.f -F $(LSC_RTL_F) \
 		$(addprefix -F ,$(LSC_CHECKERS_F)) $(call lsc_gparams,$*) > $(@D)/build.log 2>&1 \
 		|| { echo "build lsc tb $*: FAILED, see $(@D)/build.log"; rm -f $@; }
 
@@ -297,7 +304,9 @@ $(RESULTS)/lsc/$(1)/lsc_%.res: KNOWN_FAILURES := $(LSC_KNOWN_FAILURES)
 $(RESULTS)/lsc/$(1)/lsc_%.res: $(OUT)/lsc_tb/$(1)/V$(LSC_TB_TOP)
 	@mkdir -p $$(@D)
 	@if [ -x $$< ]; then \
-		timeout $(TEST_TIMEOUT) $$< +TEST=$$* $(SIM_ARGS) > $$(@D)/$$*.log 2>&1; \
+		rm -f $$(@D)/$$*.dat; \
+		timeout $(TEST_TIMEOUT) $$< +TEST=$$* $(SIM_ARGS) +verilator+coverage+file+$$(@D)/$$*.dat \
+			> $$(@D)/$$*.log 2>&1; \
 		echo $$$$? > $$(@D)/$$*.rc; \
 	else echo "testbench did not build, see $$(<D)/build.log" > $$(@D)/$$*.log; echo 1 > $$(@D)/$$*.rc; fi
 	@$$(call judge,lsc_$$*,$(1),$$@,[ "$$$$(cat $$(@D)/$$*.rc)" = 0 ] && grep -q -x 'PASS $$*' $$(@D)/$$*.log,$$(@D)/$$*.log)
@@ -359,8 +368,21 @@ COVERAGE_RUNS := $(foreach config,$(COVERAGE_CONFIGS),$(foreach result,$(filter 
 	$(foreach unit,$(COVERAGE_UNITS),$(foreach config,$(UNIT_CONFIGS_$(unit)), \
 		$(RESULTS)/unit/$(config)/$(unit).res=$(OUT)/unit/$(unit)/$(config)/coverage.dat))
 
+# jf_lsc from its own runs, each data file beside its test's log. The
+# end-to-end level is not counted, because the points that these runs miss
+# need upsets or a wrap of the cycle counter, which its tests do not drive.
+LSC_COVERAGE_RUNS := $(foreach config,$(LSC_COVERAGE_CONFIGS), \
+		$(foreach result,$(filter $(RESULTS)/lsc/$(config)/%,$(LSC_TOP_RESULTS)), \
+		$(result)=$(dir $(result))$(patsubst lsc_%.res,%.dat,$(notdir $(result))))) \
+	$(foreach unit,$(LSC_COVERAGE_UNITS),$(foreach config,$(UNIT_CONFIGS_$(unit)), \
+		$(RESULTS)/unit/$(config)/$(unit).res=$(OUT)/unit/$(unit)/$(config)/coverage.dat))
+
+# each block passes or fails on its own, and both are always reported
 coverage: test
-	@dv/coverage/report.sh $(OUT)/coverage $(COVERAGE_RUNS)
+	@status=0; \
+	dv/coverage/report.sh fcu $(OUT)/coverage $(COVERAGE_RUNS) || status=1; \
+	dv/coverage/report.sh lsc $(OUT)/lsc_coverage $(LSC_COVERAGE_RUNS) || status=1; \
+	exit $$status
 
 # deliberate one-line bugs, each built in its own copy of the RTL, see dv/mutants
 MUTANT_JOBS ?= $(NPROC)

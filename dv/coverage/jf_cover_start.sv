@@ -15,3 +15,4 @@ endmodule
 // every testbench holds at least one of these units
 bind jf_log jf_cover_start u_cover_start (.clk(clk));
 bind jf_rollback jf_cover_start u_cover_start (.clk(clk));
+bind jf_lsc_bus jf_cover_start u_cover_start (.clk(clk));

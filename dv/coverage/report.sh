@@ -1,17 +1,41 @@
 #!/usr/bin/env bash
-# usage: dv/coverage/report.sh OUT_DIR RESULT=DATA...
+# usage: dv/coverage/report.sh fcu|lsc OUT_DIR RESULT=DATA...
 set -uo pipefail
 cd "$(dirname "$(realpath "$0")")/../.."
 
-out=$1
-shift
-exclusions=dv/coverage/exclusions.list
-cover_source=dv/checkers/jf_cover_points.sv
+block=$1
+out=$2
+shift 2
 required=90
 status=0
 
+# Each block counts the files of its own file list in its own runs, so the
+# leaves that jf_lsc shares with Jackfish-FCU count in both.
+case $block in
+  fcu)
+    name=Jackfish-FCU
+    file_list=rtl/jf_fcu.f
+    exclusions=dv/coverage/exclusions.list
+    cover_source=dv/checkers/jf_cover_points.sv
+    ;;
+  lsc)
+    name=jf_lsc
+    file_list=rtl/jf_lsc.f
+    exclusions=dv/coverage/lsc_exclusions.list
+    cover_source=dv/lsc/checkers/jf_lsc_cover_points.sv
+    ;;
+  *)
+    echo "coverage: FAIL unknown block '$block'"
+    exit 1
+    ;;
+esac
+
+say() {
+  echo "coverage $name: $*"
+}
+
 fail() {
-  echo "coverage: FAIL $*"
+  say "FAIL $*"
   status=1
 }
 
@@ -33,7 +57,7 @@ for pair in "$@"; do
     runs+=("$data")
   fi
 done
-echo "coverage: ${#runs[@]} of $# runs counted"
+say "${#runs[@]} of $# runs counted"
 
 # One key per source point, so builds and parameter variants merge. The
 # module variant (page) and the instance path (h) are dropped, and paths are
@@ -49,6 +73,12 @@ done
 if [ $n -eq 0 ] || ! verilator_coverage --write "$out/merged.dat" "${normalized[@]}" > "$out/merge.log" 2>&1; then
   fail "could not merge coverage data, see $out/merge.log"
   exit 1
+fi
+
+# the block's RTL files, as paths from the top of the repository
+grep -v -e '^+' -e '^[[:space:]]*$' "$file_list" | sed "s#^#$(dirname "$file_list")/#" > "$out/files.txt"
+if [ ! -s "$out/files.txt" ]; then
+  fail "no RTL files of $name in $file_list"
 fi
 
 # exclusions, tab separated: file, point kind, source text and reason
@@ -82,13 +112,16 @@ parse='
 '
 
 # RTL line and branch points, less the exclusions
-awk -v keys="$out/excluded.keys" -v out="$out" "$parse"'
-  BEGIN { while ((getline k < keys) > 0) excluded[k] = 1 }
+awk -v keys="$out/excluded.keys" -v files="$out/files.txt" -v out="$out" "$parse"'
+  BEGIN {
+    while ((getline k < keys) > 0) excluded[k] = 1
+    while ((getline f < files) > 0) counted[f] = 1
+  }
   /^#/ { print; next }
   {
     parse($0)
     file = point["f"]; line = point["l"]; kind = point["o"]; type = point["t"]
-    if (file !~ /^rtl\// || (type != "line" && type != "branch")) next
+    if (!(file in counted) || (type != "line" && type != "branch")) next
     if ((file "|" line "|" kind) in excluded) {
       used[file "|" line "|" kind] = 1
       if (count > 0) print file ":" line " " type " " kind " is excluded but was hit " count " times" > (out "/stale.txt")
@@ -112,39 +145,39 @@ for type in line branch; do
   fi
   hit=${BASH_REMATCH[1]}
   total=${BASH_REMATCH[2]}
-  echo "coverage: rtl $type $(awk -v h="$hit" -v t="$total" 'BEGIN { printf "%.1f", 100 * h / t }')% ($hit of $total points), required $required%"
+  say "rtl $type $(awk -v h="$hit" -v t="$total" 'BEGIN { printf "%.1f", 100 * h / t }')% ($hit of $total points), required $required%"
   if [ $((hit * 100)) -lt $((total * required)) ]; then
     fail "rtl $type below $required%"
   fi
 done
-echo "coverage: $(wc -l < "$out/excluded.keys") points excluded, see $exclusions"
+say "$(wc -l < "$out/excluded.keys") points excluded, see $exclusions"
 if [ -s "$out/misses.txt" ]; then
-  echo "coverage: points never hit"
+  say "points never hit"
   sort -t: -k1,1 -k2,2n "$out/misses.txt" | sed 's/^/  /'
 fi
 
 # cover points of the test plan, every one named in the checker must be hit
 grep -oE '^[[:space:]]*cp_[a-z0-9_]+[[:space:]]*:' "$cover_source" | sed -E 's/[[:space:]:]//g' | sort -u > "$out/cover_names.txt"
-awk "$parse"'
+awk -v source="$cover_source" "$parse"'
   /^#/ { next }
   {
     parse($0)
-    if (point["t"] == "user" && point["f"] ~ /jf_cover_points\.sv$/) hits[point["o"]] += count
+    if (point["t"] == "user" && point["f"] == source) hits[point["o"]] += count
   }
   END { for (name in hits) print name, hits[name] }
 ' "$out/merged.dat" | sort > "$out/cover_hits.txt"
 if [ ! -s "$out/cover_names.txt" ]; then
   fail "no cover points found in $cover_source"
 fi
-while read -r name; do
-  hits=$(awk -v n="$name" '$1 == n { print $2 }' "$out/cover_hits.txt")
+while read -r point; do
+  hits=$(awk -v n="$point" '$1 == n { print $2 }' "$out/cover_hits.txt")
   if [ -z "$hits" ]; then
-    fail "cover point $name has no coverage data"
+    fail "cover point $point has no coverage data"
   elif [ "$hits" -eq 0 ]; then
-    fail "cover point $name never hit"
+    fail "cover point $point never hit"
   fi
 done < "$out/cover_names.txt"
-echo "coverage: $(awk '$2 > 0' "$out/cover_hits.txt" | wc -l) of $(wc -l < "$out/cover_names.txt") cover points hit, counts in $out/cover_hits.txt"
+say "$(awk '$2 > 0' "$out/cover_hits.txt" | wc -l) of $(wc -l < "$out/cover_names.txt") cover points hit, counts in $out/cover_hits.txt"
 
-[ $status -eq 0 ] && echo "coverage: PASS" || echo "coverage: FAILED"
+[ $status -eq 0 ] && say PASS || say FAILED
 exit $status

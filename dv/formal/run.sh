@@ -33,6 +33,20 @@ jf_input.sby prove
 jf_input.sby cover
 jf_policy.sby prove
 jf_policy.sby cover
+jf_lsc_bus.sby prove1
+jf_lsc_bus.sby prove2
+jf_lsc_bus.sby reset1
+jf_lsc_bus.sby reset2
+jf_lsc_bus.sby bmc
+jf_lsc_bus.sby cover
+jf_lsc_ckpt.sby code
+jf_lsc_ckpt.sby cover
+jf_lsc_ctrl.sby prove
+jf_lsc_ctrl.sby reset
+jf_lsc_ctrl.sby upset
+jf_lsc_ctrl.sby bound
+jf_lsc_ctrl.sby cover
+jf_lsc_ctrl.sby reach
 "
 
 command -v "$sby" > /dev/null || { echo "formal: $sby not found"; exit 1; }

@@ -1,6 +1,22 @@
 #include <stdio.h>
+#include <string.h>
 
 #include "jf_fcu_regs.h"
+#include "jf_lsc_regs.h"
+
+struct named_value {
+  const char *name;
+  unsigned value;
+};
+
+/* mask and shift of a field, or bit and shift of a one-bit field */
+struct named_field {
+  const char *name;
+  unsigned mask;
+  unsigned shift;
+};
+
+#define COUNT(table) (sizeof(table) / sizeof((table)[0]))
 
 static unsigned popcount(unsigned value) {
   unsigned count = 0;
@@ -11,165 +27,336 @@ static unsigned popcount(unsigned value) {
   return count;
 }
 
-/* a field mask must be one run of ones starting at its shift */
-static void field(const char *name, unsigned mask, unsigned shift) {
-  unsigned run = (1u << popcount(mask)) - 1u;
-  if (mask != (run << shift)) {
-    printf("FIELD_MISMATCH %s 0x%08x\n", name, mask);
+static void mismatch(const char *name, unsigned value) {
+  printf("FIELD_MISMATCH %s 0x%08x\n", name, value);
+}
+
+static void print_values(const struct named_value *values, size_t count) {
+  size_t i;
+  for (i = 0; i < count; i++) {
+    printf("%s 0x%08x\n", values[i].name, values[i].value);
   }
 }
 
-int main(void) {
-  printf("REG_ID 0x%08x\n", (unsigned)(JF_FCU_ID));
-  printf("REG_PARAMS 0x%08x\n", (unsigned)(JF_FCU_PARAMS));
-  printf("REG_CTRL 0x%08x\n", (unsigned)(JF_FCU_CTRL));
-  printf("REG_ALARM_TIMEOUT 0x%08x\n", (unsigned)(JF_FCU_ALARM_TIMEOUT));
-  printf("REG_ALARM_ACK 0x%08x\n", (unsigned)(JF_FCU_ALARM_ACK));
-  printf("REG_ERR_CFG 0x%08x\n", (unsigned)(JF_FCU_ERR_CFG));
-  printf("REG_ERR_PERIOD 0x%08x\n", (unsigned)(JF_FCU_ERR_PERIOD));
-  printf("REG_ERR_MIN 0x%08x\n", (unsigned)(JF_FCU_ERR_MIN));
-  printf("REG_ERR_RELEASE 0x%08x\n", (unsigned)(JF_FCU_ERR_RELEASE));
-  printf("REG_RST_TIMEOUT 0x%08x\n", (unsigned)(JF_FCU_RST_TIMEOUT));
-  printf("REG_RB_CFG 0x%08x\n", (unsigned)(JF_FCU_RB_CFG));
-  printf("REG_RB_WINDOW 0x%08x\n", (unsigned)(JF_FCU_RB_WINDOW));
-  printf("REG_RB_TIMEOUT 0x%08x\n", (unsigned)(JF_FCU_RB_TIMEOUT));
-  printf("REG_TEST 0x%08x\n", (unsigned)(JF_FCU_TEST));
-  printf("REG_LOCK 0x%08x\n", (unsigned)(JF_FCU_LOCK));
-  printf("REG_KEY 0x%08x\n", (unsigned)(JF_FCU_KEY));
-  printf("REG_ESC_PROF0 0x%08x\n", (unsigned)(JF_FCU_ESC_PROF(0)));
-  printf("REG_EVENTS 0x%08x\n", (unsigned)(JF_FCU_EVENTS));
-  printf("REG_EVENT_EN 0x%08x\n", (unsigned)(JF_FCU_EVENT_EN));
-  printf("REG_INTFAULT 0x%08x\n", (unsigned)(JF_FCU_INTFAULT));
-  printf("REG_STATE 0x%08x\n", (unsigned)(JF_FCU_STATE));
-  printf("REG_PAIR_STATE 0x%08x\n", (unsigned)(JF_FCU_PAIR_STATE));
-  printf("REG_PAIR_ATTEMPT 0x%08x\n", (unsigned)(JF_FCU_PAIR_ATTEMPT));
-  printf("REG_LOG_STATUS 0x%08x\n", (unsigned)(JF_FCU_LOG_STATUS));
-  printf("REG_LOG_OVERFLOW 0x%08x\n", (unsigned)(JF_FCU_LOG_OVERFLOW));
-  printf("REG_LOG_HEAD 0x%08x\n", (unsigned)(JF_FCU_LOG_HEAD));
-  printf("REG_LOG_HEAD_TS_LO 0x%08x\n", (unsigned)(JF_FCU_LOG_HEAD_TS_LO));
-  printf("REG_LOG_HEAD_TS_HI 0x%08x\n", (unsigned)(JF_FCU_LOG_HEAD_TS_HI));
-  printf("REG_LOG_POP 0x%08x\n", (unsigned)(JF_FCU_LOG_POP));
-  printf("REG_FF_INFO 0x%08x\n", (unsigned)(JF_FCU_FF_INFO));
-  printf("REG_FF_TS_LO 0x%08x\n", (unsigned)(JF_FCU_FF_TS_LO));
-  printf("REG_FF_TS_HI 0x%08x\n", (unsigned)(JF_FCU_FF_TS_HI));
-  printf("REG_STATUS0 0x%08x\n", (unsigned)(JF_FCU_STATUS(0)));
-  printf("REG_INJECT0 0x%08x\n", (unsigned)(JF_FCU_INJECT(0)));
-  printf("REG_LEVEL0 0x%08x\n", (unsigned)(JF_FCU_LEVEL(0)));
-  printf("REG_POLICY0 0x%08x\n", (unsigned)(JF_FCU_POLICY(0)));
-  printf("ID_VALUE 0x%08x\n", (unsigned)(JF_FCU_ID_VALUE));
-  printf("KEY_FIRST 0x%08x\n", (unsigned)(JF_FCU_KEY_FIRST));
-  printf("KEY_SECOND 0x%08x\n", (unsigned)(JF_FCU_KEY_SECOND));
-  printf("CTRL_ALARM_EN_BIT 0x%08x\n", (unsigned)(JF_FCU_CTRL_ALARM_EN_SHIFT));
-  printf("CTRL_RST_REQ_EN_BIT 0x%08x\n", (unsigned)(JF_FCU_CTRL_RST_REQ_EN_SHIFT));
-  printf("TEST_MISMATCH_BIT 0x%08x\n", (unsigned)(JF_FCU_TEST_MISMATCH_SHIFT));
-  printf("TEST_PARITY_BIT 0x%08x\n", (unsigned)(JF_FCU_TEST_PARITY_SHIFT));
-  printf("RB_LIMIT_LSB 0x%08x\n", (unsigned)(JF_FCU_RB_CFG_LIMIT_SHIFT));
-  printf("RB_SPARE_LSB 0x%08x\n", (unsigned)(JF_FCU_RB_CFG_SPARES_SHIFT));
-  printf("ESC_THRESHOLD_LSB 0x%08x\n", (unsigned)(JF_FCU_ESC_THRESHOLD_SHIFT));
-  printf("ESC_LEAK_LSB 0x%08x\n", (unsigned)(JF_FCU_ESC_LEAK_SHIFT));
-  printf("STATE_FATAL_BIT 0x%08x\n", (unsigned)(JF_FCU_STATE_FATAL_SHIFT));
-  printf("STATE_ASSERTED_BIT 0x%08x\n", (unsigned)(JF_FCU_STATE_ASSERTED_SHIFT));
-  printf("STATE_PIN_BIT 0x%08x\n", (unsigned)(JF_FCU_STATE_PIN_SHIFT));
-  printf("STATE_RELEASE_BIT 0x%08x\n", (unsigned)(JF_FCU_STATE_RELEASE_SHIFT));
-  printf("STATE_ACK_SEEN_BIT 0x%08x\n", (unsigned)(JF_FCU_STATE_ACK_SEEN_SHIFT));
-  printf("STATE_ARMED_BIT 0x%08x\n", (unsigned)(JF_FCU_STATE_ARMED_SHIFT));
-  printf("STATE_PENDING_BIT 0x%08x\n", (unsigned)(JF_FCU_STATE_PENDING_SHIFT));
-  printf("STATE_RST_LSB 0x%08x\n", (unsigned)(JF_FCU_STATE_RST_SHIFT));
-  printf("STATE_GLOBAL_LSB 0x%08x\n", (unsigned)(JF_FCU_STATE_GLOBAL_SHIFT));
-  printf("STATE_ISOLATE_LSB 0x%08x\n", (unsigned)(JF_FCU_STATE_ISOLATE_SHIFT));
-  printf("ENTRY_INDEX_LSB 0x%08x\n", (unsigned)(JF_FCU_ENTRY_INDEX_SHIFT));
-  printf("ENTRY_SEV_LSB 0x%08x\n", (unsigned)(JF_FCU_ENTRY_SEV_SHIFT));
-  printf("ENTRY_ESC_BIT 0x%08x\n", (unsigned)(JF_FCU_ENTRY_ESC_SHIFT));
-  printf("ENTRY_VALID_BIT 0x%08x\n", (unsigned)(JF_FCU_ENTRY_VALID_SHIFT));
-  printf("RST_ALARM_TIMEOUT 0x%08x\n", (unsigned)(JF_FCU_ALARM_TIMEOUT_RESET));
-  printf("RST_ERR_PERIOD 0x%08x\n", (unsigned)(JF_FCU_ERR_PERIOD_RESET));
-  printf("RST_ERR_MIN 0x%08x\n", (unsigned)(JF_FCU_ERR_MIN_RESET));
-  printf("RST_RST_TIMEOUT 0x%08x\n", (unsigned)(JF_FCU_RST_TIMEOUT_RESET));
-  printf("RST_RB_CFG 0x%08x\n", (unsigned)(JF_FCU_RB_CFG_RESET));
-  printf("RST_RB_WINDOW 0x%08x\n", (unsigned)(JF_FCU_RB_WINDOW_RESET));
-  printf("RST_RB_TIMEOUT 0x%08x\n", (unsigned)(JF_FCU_RB_TIMEOUT_RESET));
-  printf("MIN_RB_WINDOW 0x%08x\n", (unsigned)(JF_FCU_RB_WINDOW_MIN));
-  printf("SEV_IGNORE 0x%08x\n", (unsigned)(JF_FCU_SEV_IGNORE));
-  printf("SEV_INTERRUPT 0x%08x\n", (unsigned)(JF_FCU_SEV_INTERRUPT));
-  printf("SEV_RECOVERABLE 0x%08x\n", (unsigned)(JF_FCU_SEV_RECOVERABLE));
-  printf("SEV_FATAL 0x%08x\n", (unsigned)(JF_FCU_SEV_FATAL));
-  printf("SEV_W 0x%08x\n", (unsigned)(popcount(JF_FCU_POLICY_SEV_MASK)));
-  printf("PAIR_W 0x%08x\n", (unsigned)(popcount(JF_FCU_POLICY_PAIR_MASK)));
-  printf("PROFILE_W 0x%08x\n", (unsigned)(popcount(JF_FCU_POLICY_PROFILE_MASK)));
-  printf("NUM_PROFILES 0x%08x\n", (unsigned)(JF_FCU_NUM_PROFILES));
-  printf("FILTER_W 0x%08x\n", (unsigned)(popcount(JF_FCU_POLICY_FILTER_MASK)));
-  printf("BUCKET_W 0x%08x\n", (unsigned)(popcount(JF_FCU_ESC_THRESHOLD_MASK)));
-  printf("TIMER_W 0x%08x\n", (unsigned)(popcount(JF_FCU_TIMER_MASK)));
-  printf("INDEX_W 0x%08x\n", (unsigned)(popcount(JF_FCU_ENTRY_INDEX_MASK)));
-  printf("ATTEMPT_W 0x%08x\n", (unsigned)(popcount(JF_FCU_RB_CFG_LIMIT_MASK)));
-  printf("POL_SEV_LSB 0x%08x\n", (unsigned)(JF_FCU_POLICY_SEV_SHIFT));
-  printf("POL_PAIR_LSB 0x%08x\n", (unsigned)(JF_FCU_POLICY_PAIR_SHIFT));
-  printf("POL_PROFILE_LSB 0x%08x\n", (unsigned)(JF_FCU_POLICY_PROFILE_SHIFT));
-  printf("POL_FILTER_LSB 0x%08x\n", (unsigned)(JF_FCU_POLICY_FILTER_SHIFT));
-  printf("POL_MODE_BIT 0x%08x\n", (unsigned)(JF_FCU_POLICY_MODE_SHIFT));
-  printf("INT_MISMATCH 0x%08x\n", (unsigned)(JF_FCU_INT_MISMATCH_SHIFT));
-  printf("INT_CFG_PARITY 0x%08x\n", (unsigned)(JF_FCU_INT_CFG_PARITY_SHIFT));
-  printf("INT_INPUT_PARITY 0x%08x\n", (unsigned)(JF_FCU_INT_INPUT_PARITY_SHIFT));
-  printf("INT_POLICY_PARITY 0x%08x\n", (unsigned)(JF_FCU_INT_POLICY_PARITY_SHIFT));
-  printf("INT_PAIR_PARITY 0x%08x\n", (unsigned)(JF_FCU_INT_PAIR_PARITY_SHIFT));
-  printf("INT_LOG_PARITY 0x%08x\n", (unsigned)(JF_FCU_INT_LOG_PARITY_SHIFT));
-  printf("INT_VOTE 0x%08x\n", (unsigned)(JF_FCU_INT_VOTE_SHIFT));
-  printf("INT_FAULT_SYNC 0x%08x\n", (unsigned)(JF_FCU_INT_FAULT_SYNC_SHIFT));
-  printf("INT_ACK_SYNC 0x%08x\n", (unsigned)(JF_FCU_INT_ACK_SYNC_SHIFT));
-  printf("NUM_INT 0x%08x\n", (unsigned)(popcount(JF_FCU_INTFAULT_MASK)));
-  printf("EV_INTERRUPT 0x%08x\n", (unsigned)(JF_FCU_EV_INTERRUPT_SHIFT));
-  printf("EV_RB_DONE 0x%08x\n", (unsigned)(JF_FCU_EV_RB_DONE_SHIFT));
-  printf("EV_PAIR_ISOLATED 0x%08x\n", (unsigned)(JF_FCU_EV_PAIR_ISOLATED_SHIFT));
-  printf("EV_LOG_NOT_EMPTY 0x%08x\n", (unsigned)(JF_FCU_EV_LOG_NOT_EMPTY_SHIFT));
-  printf("EV_LOG_OVERFLOW 0x%08x\n", (unsigned)(JF_FCU_EV_LOG_OVERFLOW_SHIFT));
-  printf("EV_LOCK_VIOLATION 0x%08x\n", (unsigned)(JF_FCU_EV_LOCK_VIOLATION_SHIFT));
-  printf("EV_RST_DONE 0x%08x\n", (unsigned)(JF_FCU_EV_RST_DONE_SHIFT));
-  printf("EV_RST_TIMEOUT 0x%08x\n", (unsigned)(JF_FCU_EV_RST_TIMEOUT_SHIFT));
-  printf("EV_INTERNAL 0x%08x\n", (unsigned)(JF_FCU_EV_INTERNAL_SHIFT));
-  printf("NUM_EVENTS 0x%08x\n", (unsigned)(popcount(JF_FCU_EVENTS_MASK)));
-  printf("PAIR_STATE_W 0x%08x\n", (unsigned)(popcount(JF_FCU_PAIR_FIELD_MASK)));
-  printf("PAIR_ACTIVE 0x%08x\n", (unsigned)(JF_FCU_PAIR_ACTIVE));
-  printf("PAIR_RB_WAIT 0x%08x\n", (unsigned)(JF_FCU_PAIR_RB_WAIT));
-  printf("PAIR_RB_REQ 0x%08x\n", (unsigned)(JF_FCU_PAIR_RB_REQ));
-  printf("PAIR_RB_DROP 0x%08x\n", (unsigned)(JF_FCU_PAIR_RB_DROP));
-  printf("PAIR_OBSERVE 0x%08x\n", (unsigned)(JF_FCU_PAIR_OBSERVE));
-  printf("PAIR_ISOLATED 0x%08x\n", (unsigned)(JF_FCU_PAIR_ISOLATED));
-  printf("PAIR_FAILED 0x%08x\n", (unsigned)(JF_FCU_PAIR_FAILED));
-  printf("GLOBAL_STATE_W 0x%08x\n", (unsigned)(popcount(JF_FCU_STATE_GLOBAL_MASK)));
-  printf("GLOBAL_NORMAL 0x%08x\n", (unsigned)(JF_FCU_GLOBAL_NORMAL));
-  printf("GLOBAL_ROLLBACK 0x%08x\n", (unsigned)(JF_FCU_GLOBAL_ROLLBACK));
-  printf("GLOBAL_DEGRADED 0x%08x\n", (unsigned)(JF_FCU_GLOBAL_DEGRADED));
-  printf("GLOBAL_DEGRADED_ROLLBACK 0x%08x\n", (unsigned)(JF_FCU_GLOBAL_DEGRADED_ROLLBACK));
-  printf("GLOBAL_SAFE_FAILURE 0x%08x\n", (unsigned)(JF_FCU_GLOBAL_SAFE_FAILURE));
-  printf("RST_STATE_W 0x%08x\n", (unsigned)(popcount(JF_FCU_STATE_RST_MASK)));
-  printf("RST_IDLE 0x%08x\n", (unsigned)(JF_FCU_RST_IDLE));
-  printf("RST_WAIT_LOW 0x%08x\n", (unsigned)(JF_FCU_RST_WAIT_LOW));
-  printf("RST_REQ 0x%08x\n", (unsigned)(JF_FCU_RST_REQ));
-  printf("RST_DROP 0x%08x\n", (unsigned)(JF_FCU_RST_DROP));
-  printf("RST_DONE 0x%08x\n", (unsigned)(JF_FCU_RST_DONE));
+/* a field mask must be one run of ones starting at its shift */
+static void check_fields(const struct named_field *fields, size_t count) {
+  size_t i;
+  for (i = 0; i < count; i++) {
+    unsigned run = (1u << popcount(fields[i].mask)) - 1u;
+    if (fields[i].mask != (run << fields[i].shift)) {
+      mismatch(fields[i].name, fields[i].mask);
+    }
+  }
+}
 
-  field("PARAMS_NUM_FAULTS", JF_FCU_PARAMS_NUM_FAULTS_MASK, JF_FCU_PARAMS_NUM_FAULTS_SHIFT);
-  field("PARAMS_NUM_PAIRS", JF_FCU_PARAMS_NUM_PAIRS_MASK, JF_FCU_PARAMS_NUM_PAIRS_SHIFT);
-  field("PARAMS_LOG_DEPTH", JF_FCU_PARAMS_LOG_DEPTH_MASK, JF_FCU_PARAMS_LOG_DEPTH_SHIFT);
-  field("RB_CFG_LIMIT", JF_FCU_RB_CFG_LIMIT_MASK, JF_FCU_RB_CFG_LIMIT_SHIFT);
-  field("RB_CFG_SPARES", JF_FCU_RB_CFG_SPARES_MASK, JF_FCU_RB_CFG_SPARES_SHIFT);
-  field("ESC_THRESHOLD", JF_FCU_ESC_THRESHOLD_MASK, JF_FCU_ESC_THRESHOLD_SHIFT);
-  field("ESC_LEAK", JF_FCU_ESC_LEAK_MASK, JF_FCU_ESC_LEAK_SHIFT);
-  field("STATE_RST", JF_FCU_STATE_RST_MASK, JF_FCU_STATE_RST_SHIFT);
-  field("STATE_GLOBAL", JF_FCU_STATE_GLOBAL_MASK, JF_FCU_STATE_GLOBAL_SHIFT);
-  field("STATE_ISOLATE", JF_FCU_STATE_ISOLATE_MASK, JF_FCU_STATE_ISOLATE_SHIFT);
-  field("ENTRY_INDEX", JF_FCU_ENTRY_INDEX_MASK, JF_FCU_ENTRY_INDEX_SHIFT);
-  field("ENTRY_SEV", JF_FCU_ENTRY_SEV_MASK, JF_FCU_ENTRY_SEV_SHIFT);
-  field("POLICY_SEV", JF_FCU_POLICY_SEV_MASK, JF_FCU_POLICY_SEV_SHIFT);
-  field("POLICY_PAIR", JF_FCU_POLICY_PAIR_MASK, JF_FCU_POLICY_PAIR_SHIFT);
-  field("POLICY_PROFILE", JF_FCU_POLICY_PROFILE_MASK, JF_FCU_POLICY_PROFILE_SHIFT);
-  field("POLICY_FILTER", JF_FCU_POLICY_FILTER_MASK, JF_FCU_POLICY_FILTER_SHIFT);
-  field("TIMER", JF_FCU_TIMER_MASK, 0u);
+/* a one-bit field must be the bit at its shift */
+static void check_flags(const struct named_field *flags, size_t count) {
+  size_t i;
+  for (i = 0; i < count; i++) {
+    if (flags[i].mask != (1u << flags[i].shift)) {
+      mismatch(flags[i].name, flags[i].mask);
+    }
+  }
+}
+
+static void same(const char *name, unsigned value, unsigned expected) {
+  if (value != expected) {
+    mismatch(name, value);
+  }
+}
+
+static void dump_fcu(void) {
+  const struct named_value values[] = {
+      {"REG_ID", JF_FCU_ID},
+      {"REG_PARAMS", JF_FCU_PARAMS},
+      {"REG_CTRL", JF_FCU_CTRL},
+      {"REG_ALARM_TIMEOUT", JF_FCU_ALARM_TIMEOUT},
+      {"REG_ALARM_ACK", JF_FCU_ALARM_ACK},
+      {"REG_ERR_CFG", JF_FCU_ERR_CFG},
+      {"REG_ERR_PERIOD", JF_FCU_ERR_PERIOD},
+      {"REG_ERR_MIN", JF_FCU_ERR_MIN},
+      {"REG_ERR_RELEASE", JF_FCU_ERR_RELEASE},
+      {"REG_RST_TIMEOUT", JF_FCU_RST_TIMEOUT},
+      {"REG_RB_CFG", JF_FCU_RB_CFG},
+      {"REG_RB_WINDOW", JF_FCU_RB_WINDOW},
+      {"REG_RB_TIMEOUT", JF_FCU_RB_TIMEOUT},
+      {"REG_TEST", JF_FCU_TEST},
+      {"REG_LOCK", JF_FCU_LOCK},
+      {"REG_KEY", JF_FCU_KEY},
+      {"REG_ESC_PROF0", JF_FCU_ESC_PROF(0)},
+      {"REG_EVENTS", JF_FCU_EVENTS},
+      {"REG_EVENT_EN", JF_FCU_EVENT_EN},
+      {"REG_INTFAULT", JF_FCU_INTFAULT},
+      {"REG_STATE", JF_FCU_STATE},
+      {"REG_PAIR_STATE", JF_FCU_PAIR_STATE},
+      {"REG_PAIR_ATTEMPT", JF_FCU_PAIR_ATTEMPT},
+      {"REG_LOG_STATUS", JF_FCU_LOG_STATUS},
+      {"REG_LOG_OVERFLOW", JF_FCU_LOG_OVERFLOW},
+      {"REG_LOG_HEAD", JF_FCU_LOG_HEAD},
+      {"REG_LOG_HEAD_TS_LO", JF_FCU_LOG_HEAD_TS_LO},
+      {"REG_LOG_HEAD_TS_HI", JF_FCU_LOG_HEAD_TS_HI},
+      {"REG_LOG_POP", JF_FCU_LOG_POP},
+      {"REG_FF_INFO", JF_FCU_FF_INFO},
+      {"REG_FF_TS_LO", JF_FCU_FF_TS_LO},
+      {"REG_FF_TS_HI", JF_FCU_FF_TS_HI},
+      {"REG_STATUS0", JF_FCU_STATUS(0)},
+      {"REG_INJECT0", JF_FCU_INJECT(0)},
+      {"REG_LEVEL0", JF_FCU_LEVEL(0)},
+      {"REG_POLICY0", JF_FCU_POLICY(0)},
+      {"ID_VALUE", JF_FCU_ID_VALUE},
+      {"KEY_FIRST", JF_FCU_KEY_FIRST},
+      {"KEY_SECOND", JF_FCU_KEY_SECOND},
+      {"CTRL_ALARM_EN_BIT", JF_FCU_CTRL_ALARM_EN_SHIFT},
+      {"CTRL_RST_REQ_EN_BIT", JF_FCU_CTRL_RST_REQ_EN_SHIFT},
+      {"TEST_MISMATCH_BIT", JF_FCU_TEST_MISMATCH_SHIFT},
+      {"TEST_PARITY_BIT", JF_FCU_TEST_PARITY_SHIFT},
+      {"RB_LIMIT_LSB", JF_FCU_RB_CFG_LIMIT_SHIFT},
+      {"RB_SPARE_LSB", JF_FCU_RB_CFG_SPARES_SHIFT},
+      {"ESC_THRESHOLD_LSB", JF_FCU_ESC_THRESHOLD_SHIFT},
+      {"ESC_LEAK_LSB", JF_FCU_ESC_LEAK_SHIFT},
+      {"STATE_FATAL_BIT", JF_FCU_STATE_FATAL_SHIFT},
+      {"STATE_ASSERTED_BIT", JF_FCU_STATE_ASSERTED_SHIFT},
+      {"STATE_PIN_BIT", JF_FCU_STATE_PIN_SHIFT},
+      {"STATE_RELEASE_BIT", JF_FCU_STATE_RELEASE_SHIFT},
+      {"STATE_ACK_SEEN_BIT", JF_FCU_STATE_ACK_SEEN_SHIFT},
+      {"STATE_ARMED_BIT", JF_FCU_STATE_ARMED_SHIFT},
+      {"STATE_PENDING_BIT", JF_FCU_STATE_PENDING_SHIFT},
+      {"STATE_RST_LSB", JF_FCU_STATE_RST_SHIFT},
+      {"STATE_GLOBAL_LSB", JF_FCU_STATE_GLOBAL_SHIFT},
+      {"STATE_ISOLATE_LSB", JF_FCU_STATE_ISOLATE_SHIFT},
+      {"ENTRY_INDEX_LSB", JF_FCU_ENTRY_INDEX_SHIFT},
+      {"ENTRY_SEV_LSB", JF_FCU_ENTRY_SEV_SHIFT},
+      {"ENTRY_ESC_BIT", JF_FCU_ENTRY_ESC_SHIFT},
+      {"ENTRY_VALID_BIT", JF_FCU_ENTRY_VALID_SHIFT},
+      {"RST_ALARM_TIMEOUT", JF_FCU_ALARM_TIMEOUT_RESET},
+      {"RST_ERR_PERIOD", JF_FCU_ERR_PERIOD_RESET},
+      {"RST_ERR_MIN", JF_FCU_ERR_MIN_RESET},
+      {"RST_RST_TIMEOUT", JF_FCU_RST_TIMEOUT_RESET},
+      {"RST_RB_CFG", JF_FCU_RB_CFG_RESET},
+      {"RST_RB_WINDOW", JF_FCU_RB_WINDOW_RESET},
+      {"RST_RB_TIMEOUT", JF_FCU_RB_TIMEOUT_RESET},
+      {"MIN_RB_WINDOW", JF_FCU_RB_WINDOW_MIN},
+      {"SEV_IGNORE", JF_FCU_SEV_IGNORE},
+      {"SEV_INTERRUPT", JF_FCU_SEV_INTERRUPT},
+      {"SEV_RECOVERABLE", JF_FCU_SEV_RECOVERABLE},
+      {"SEV_FATAL", JF_FCU_SEV_FATAL},
+      {"SEV_W", popcount(JF_FCU_POLICY_SEV_MASK)},
+      {"PAIR_W", popcount(JF_FCU_POLICY_PAIR_MASK)},
+      {"PROFILE_W", popcount(JF_FCU_POLICY_PROFILE_MASK)},
+      {"NUM_PROFILES", JF_FCU_NUM_PROFILES},
+      {"FILTER_W", popcount(JF_FCU_POLICY_FILTER_MASK)},
+      {"BUCKET_W", popcount(JF_FCU_ESC_THRESHOLD_MASK)},
+      {"TIMER_W", popcount(JF_FCU_TIMER_MASK)},
+      {"INDEX_W", popcount(JF_FCU_ENTRY_INDEX_MASK)},
+      {"ATTEMPT_W", popcount(JF_FCU_RB_CFG_LIMIT_MASK)},
+      {"POL_SEV_LSB", JF_FCU_POLICY_SEV_SHIFT},
+      {"POL_PAIR_LSB", JF_FCU_POLICY_PAIR_SHIFT},
+      {"POL_PROFILE_LSB", JF_FCU_POLICY_PROFILE_SHIFT},
+      {"POL_FILTER_LSB", JF_FCU_POLICY_FILTER_SHIFT},
+      {"POL_MODE_BIT", JF_FCU_POLICY_MODE_SHIFT},
+      {"INT_MISMATCH", JF_FCU_INT_MISMATCH_SHIFT},
+      {"INT_CFG_PARITY", JF_FCU_INT_CFG_PARITY_SHIFT},
+      {"INT_INPUT_PARITY", JF_FCU_INT_INPUT_PARITY_SHIFT},
+      {"INT_POLICY_PARITY", JF_FCU_INT_POLICY_PARITY_SHIFT},
+      {"INT_PAIR_PARITY", JF_FCU_INT_PAIR_PARITY_SHIFT},
+      {"INT_LOG_PARITY", JF_FCU_INT_LOG_PARITY_SHIFT},
+      {"INT_VOTE", JF_FCU_INT_VOTE_SHIFT},
+      {"INT_FAULT_SYNC", JF_FCU_INT_FAULT_SYNC_SHIFT},
+      {"INT_ACK_SYNC", JF_FCU_INT_ACK_SYNC_SHIFT},
+      {"NUM_INT", popcount(JF_FCU_INTFAULT_MASK)},
+      {"EV_INTERRUPT", JF_FCU_EV_INTERRUPT_SHIFT},
+      {"EV_RB_DONE", JF_FCU_EV_RB_DONE_SHIFT},
+      {"EV_PAIR_ISOLATED", JF_FCU_EV_PAIR_ISOLATED_SHIFT},
+      {"EV_LOG_NOT_EMPTY", JF_FCU_EV_LOG_NOT_EMPTY_SHIFT},
+      {"EV_LOG_OVERFLOW", JF_FCU_EV_LOG_OVERFLOW_SHIFT},
+      {"EV_LOCK_VIOLATION", JF_FCU_EV_LOCK_VIOLATION_SHIFT},
+      {"EV_RST_DONE", JF_FCU_EV_RST_DONE_SHIFT},
+      {"EV_RST_TIMEOUT", JF_FCU_EV_RST_TIMEOUT_SHIFT},
+      {"EV_INTERNAL", JF_FCU_EV_INTERNAL_SHIFT},
+      {"NUM_EVENTS", popcount(JF_FCU_EVENTS_MASK)},
+      {"PAIR_STATE_W", popcount(JF_FCU_PAIR_FIELD_MASK)},
+      {"PAIR_ACTIVE", JF_FCU_PAIR_ACTIVE},
+      {"PAIR_RB_WAIT", JF_FCU_PAIR_RB_WAIT},
+      {"PAIR_RB_REQ", JF_FCU_PAIR_RB_REQ},
+      {"PAIR_RB_DROP", JF_FCU_PAIR_RB_DROP},
+      {"PAIR_OBSERVE", JF_FCU_PAIR_OBSERVE},
+      {"PAIR_ISOLATED", JF_FCU_PAIR_ISOLATED},
+      {"PAIR_FAILED", JF_FCU_PAIR_FAILED},
+      {"GLOBAL_STATE_W", popcount(JF_FCU_STATE_GLOBAL_MASK)},
+      {"GLOBAL_NORMAL", JF_FCU_GLOBAL_NORMAL},
+      {"GLOBAL_ROLLBACK", JF_FCU_GLOBAL_ROLLBACK},
+      {"GLOBAL_DEGRADED", JF_FCU_GLOBAL_DEGRADED},
+      {"GLOBAL_DEGRADED_ROLLBACK", JF_FCU_GLOBAL_DEGRADED_ROLLBACK},
+      {"GLOBAL_SAFE_FAILURE", JF_FCU_GLOBAL_SAFE_FAILURE},
+      {"RST_STATE_W", popcount(JF_FCU_STATE_RST_MASK)},
+      {"RST_IDLE", JF_FCU_RST_IDLE},
+      {"RST_WAIT_LOW", JF_FCU_RST_WAIT_LOW},
+      {"RST_REQ", JF_FCU_RST_REQ},
+      {"RST_DROP", JF_FCU_RST_DROP},
+      {"RST_DONE", JF_FCU_RST_DONE},
+  };
+  const struct named_field fields[] = {
+      {"PARAMS_NUM_FAULTS", JF_FCU_PARAMS_NUM_FAULTS_MASK, JF_FCU_PARAMS_NUM_FAULTS_SHIFT},
+      {"PARAMS_NUM_PAIRS", JF_FCU_PARAMS_NUM_PAIRS_MASK, JF_FCU_PARAMS_NUM_PAIRS_SHIFT},
+      {"PARAMS_LOG_DEPTH", JF_FCU_PARAMS_LOG_DEPTH_MASK, JF_FCU_PARAMS_LOG_DEPTH_SHIFT},
+      {"RB_CFG_LIMIT", JF_FCU_RB_CFG_LIMIT_MASK, JF_FCU_RB_CFG_LIMIT_SHIFT},
+      {"RB_CFG_SPARES", JF_FCU_RB_CFG_SPARES_MASK, JF_FCU_RB_CFG_SPARES_SHIFT},
+      {"ESC_THRESHOLD", JF_FCU_ESC_THRESHOLD_MASK, JF_FCU_ESC_THRESHOLD_SHIFT},
+      {"ESC_LEAK", JF_FCU_ESC_LEAK_MASK, JF_FCU_ESC_LEAK_SHIFT},
+      {"STATE_RST", JF_FCU_STATE_RST_MASK, JF_FCU_STATE_RST_SHIFT},
+      {"STATE_GLOBAL", JF_FCU_STATE_GLOBAL_MASK, JF_FCU_STATE_GLOBAL_SHIFT},
+      {"STATE_ISOLATE", JF_FCU_STATE_ISOLATE_MASK, JF_FCU_STATE_ISOLATE_SHIFT},
+      {"ENTRY_INDEX", JF_FCU_ENTRY_INDEX_MASK, JF_FCU_ENTRY_INDEX_SHIFT},
+      {"ENTRY_SEV", JF_FCU_ENTRY_SEV_MASK, JF_FCU_ENTRY_SEV_SHIFT},
+      {"POLICY_SEV", JF_FCU_POLICY_SEV_MASK, JF_FCU_POLICY_SEV_SHIFT},
+      {"POLICY_PAIR", JF_FCU_POLICY_PAIR_MASK, JF_FCU_POLICY_PAIR_SHIFT},
+      {"POLICY_PROFILE", JF_FCU_POLICY_PROFILE_MASK, JF_FCU_POLICY_PROFILE_SHIFT},
+      {"POLICY_FILTER", JF_FCU_POLICY_FILTER_MASK, JF_FCU_POLICY_FILTER_SHIFT},
+      {"TIMER", JF_FCU_TIMER_MASK, 0u},
+  };
+
+  print_values(values, COUNT(values));
+  check_fields(fields, COUNT(fields));
   if (popcount(JF_FCU_ESC_LEAK_MASK) != popcount(JF_FCU_TIMER_MASK)) {
-    printf("FIELD_MISMATCH ESC_LEAK_WIDTH 0x%08x\n", JF_FCU_ESC_LEAK_MASK);
+    mismatch("ESC_LEAK_WIDTH", JF_FCU_ESC_LEAK_MASK);
   }
   if (popcount(JF_FCU_ENTRY_SEV_MASK) != popcount(JF_FCU_POLICY_SEV_MASK)) {
-    printf("FIELD_MISMATCH ENTRY_SEV_WIDTH 0x%08x\n", JF_FCU_ENTRY_SEV_MASK);
+    mismatch("ENTRY_SEV_WIDTH", JF_FCU_ENTRY_SEV_MASK);
+  }
+}
+
+static void dump_lsc(void) {
+  const struct named_value values[] = {
+      {"REG_ID", JF_LSC_ID},
+      {"REG_PARAMS", JF_LSC_PARAMS},
+      {"REG_CTRL", JF_LSC_CTRL},
+      {"REG_STATUS", JF_LSC_STATUS},
+      {"REG_BOOT_PC", JF_LSC_BOOT_PC},
+      {"REG_DEV0_BASE", JF_LSC_DEV0_BASE},
+      {"REG_DEV0_MASK", JF_LSC_DEV0_MASK},
+      {"REG_DEV1_BASE", JF_LSC_DEV1_BASE},
+      {"REG_DEV1_MASK", JF_LSC_DEV1_MASK},
+      {"REG_SYNDROME", JF_LSC_SYNDROME},
+      {"REG_MISMATCH_CYCLE_LO", JF_LSC_MISMATCH_CYCLE_LO},
+      {"REG_MISMATCH_CYCLE_HI", JF_LSC_MISMATCH_CYCLE_HI},
+      {"REG_MISMATCH_COUNT", JF_LSC_MISMATCH_COUNT},
+      {"REG_ECC_CORRECTED", JF_LSC_ECC_CORRECTED},
+      {"REG_BUS_ERROR", JF_LSC_BUS_ERROR},
+      {"REG_SELFTEST", JF_LSC_SELFTEST},
+      {"REG_IRQ_ENABLE", JF_LSC_IRQ_ENABLE},
+      {"REG_IRQ_STATUS", JF_LSC_IRQ_STATUS},
+      {"REG_CYCLE_LO", JF_LSC_CYCLE_LO},
+      {"REG_CYCLE_HI", JF_LSC_CYCLE_HI},
+      {"ID_VALUE", JF_LSC_ID_VALUE},
+      {"PARAMS_LAG_LSB", JF_LSC_PARAMS_LAG_SHIFT},
+      {"PARAMS_MAX_READS_LSB", JF_LSC_PARAMS_MAX_READS_SHIFT},
+      {"PARAMS_STORE_DEPTH_LSB", JF_LSC_PARAMS_STORE_DEPTH_SHIFT},
+      {"PARAMS_RETIRE_DIST_LSB", JF_LSC_PARAMS_RETIRE_DIST_SHIFT},
+      {"PARAMS_STATE_WORDS_LSB", JF_LSC_PARAMS_STATE_WORDS_SHIFT},
+      {"PARAMS_LAG_W", popcount(JF_LSC_PARAMS_LAG_MASK)},
+      {"PARAMS_MAX_READS_W", popcount(JF_LSC_PARAMS_MAX_READS_MASK)},
+      {"PARAMS_STORE_DEPTH_W", popcount(JF_LSC_PARAMS_STORE_DEPTH_MASK)},
+      {"PARAMS_RETIRE_DIST_W", popcount(JF_LSC_PARAMS_RETIRE_DIST_MASK)},
+      {"CTRL_RUN_BIT", JF_LSC_CTRL_RUN_SHIFT},
+      {"CTRL_SCRUB_EN_BIT", JF_LSC_CTRL_SCRUB_EN_SHIFT},
+      {"STATUS_STATE_LSB", JF_LSC_STATUS_STATE_SHIFT},
+      {"STATUS_STATE_W", popcount(JF_LSC_STATUS_STATE_MASK)},
+      {"STATUS_CAUSE_LSB", JF_LSC_STATUS_CAUSE_SHIFT},
+      {"STATUS_CAUSE_W", popcount(JF_LSC_STATUS_CAUSE_MASK)},
+      {"STATUS_REPLAY_BIT", JF_LSC_STATUS_REPLAY_SHIFT},
+      {"STATUS_HOLD_BIT", JF_LSC_STATUS_HOLD_SHIFT},
+      {"ST_STOPPED", JF_LSC_STATE_STOPPED},
+      {"ST_RUN", JF_LSC_STATE_RUN},
+      {"ST_FROZEN", JF_LSC_STATE_FROZEN},
+      {"ST_DRAIN", JF_LSC_STATE_DRAIN},
+      {"ST_RESTORE", JF_LSC_STATE_RESTORE},
+      {"ST_ACKED", JF_LSC_STATE_ACKED},
+      {"ST_ISOLATED", JF_LSC_STATE_ISOLATED},
+      {"ST_FAILED", JF_LSC_STATE_FAILED},
+      {"CAUSE_ECC", JF_LSC_CAUSE_ECC_SHIFT},
+      {"CAUSE_QUEUE_PARITY", JF_LSC_CAUSE_QUEUE_PARITY_SHIFT},
+      {"CAUSE_STATE_PARITY", JF_LSC_CAUSE_STATE_PARITY_SHIFT},
+      {"CAUSE_REPLAY", JF_LSC_CAUSE_REPLAY_SHIFT},
+      {"SYNDROME_GROUPS", popcount(JF_LSC_SYNDROME_GROUPS_MASK)},
+      {"SYNDROME_VALID_BIT", JF_LSC_SYNDROME_VALID_SHIFT},
+      {"BUS_ERROR_WRITE_BIT", JF_LSC_BUS_ERROR_WRITE_SHIFT},
+      {"SELFTEST_START_BIT", JF_LSC_SELFTEST_START_SHIFT},
+      {"SELFTEST_BUSY_BIT", JF_LSC_SELFTEST_BUSY_SHIFT},
+      {"SELFTEST_DONE_BIT", JF_LSC_SELFTEST_DONE_SHIFT},
+      {"SELFTEST_PASS_BIT", JF_LSC_SELFTEST_PASS_SHIFT},
+      {"EV_MISMATCH", JF_LSC_EV_MISMATCH_SHIFT},
+      {"EV_FATAL", JF_LSC_EV_FATAL_SHIFT},
+      {"EV_ISOLATED", JF_LSC_EV_ISOLATED_SHIFT},
+      {"EV_BUS_ERROR", JF_LSC_EV_BUS_ERROR_SHIFT},
+      {"EV_ECC_CORRECTED", JF_LSC_EV_ECC_CORRECTED_SHIFT},
+      {"EV_SELFTEST_DONE", JF_LSC_EV_SELFTEST_DONE_SHIFT},
+      {"EV_SYNC_ERROR", JF_LSC_EV_SYNC_ERROR_SHIFT},
+      {"NUM_EVENTS", popcount(JF_LSC_EVENTS_MASK)},
+      {"RST_BOOT_PC", JF_LSC_BOOT_PC_RESET},
+  };
+  const struct named_field fields[] = {
+      {"PARAMS_LAG", JF_LSC_PARAMS_LAG_MASK, JF_LSC_PARAMS_LAG_SHIFT},
+      {"PARAMS_MAX_READS", JF_LSC_PARAMS_MAX_READS_MASK, JF_LSC_PARAMS_MAX_READS_SHIFT},
+      {"PARAMS_STORE_DEPTH", JF_LSC_PARAMS_STORE_DEPTH_MASK, JF_LSC_PARAMS_STORE_DEPTH_SHIFT},
+      {"PARAMS_RETIRE_DIST", JF_LSC_PARAMS_RETIRE_DIST_MASK, JF_LSC_PARAMS_RETIRE_DIST_SHIFT},
+      {"PARAMS_STATE_WORDS", JF_LSC_PARAMS_STATE_WORDS_MASK, JF_LSC_PARAMS_STATE_WORDS_SHIFT},
+      {"STATUS_STATE", JF_LSC_STATUS_STATE_MASK, JF_LSC_STATUS_STATE_SHIFT},
+      {"STATUS_CAUSE", JF_LSC_STATUS_CAUSE_MASK, JF_LSC_STATUS_CAUSE_SHIFT},
+      {"SYNDROME_GROUPS", JF_LSC_SYNDROME_GROUPS_MASK, 0u},
+      {"EVENTS", JF_LSC_EVENTS_MASK, 0u},
+  };
+  const struct named_field flags[] = {
+      {"CTRL_RUN", JF_LSC_CTRL_RUN, JF_LSC_CTRL_RUN_SHIFT},
+      {"CTRL_SCRUB_EN", JF_LSC_CTRL_SCRUB_EN, JF_LSC_CTRL_SCRUB_EN_SHIFT},
+      {"STATUS_REPLAY", JF_LSC_STATUS_REPLAY, JF_LSC_STATUS_REPLAY_SHIFT},
+      {"STATUS_HOLD", JF_LSC_STATUS_HOLD, JF_LSC_STATUS_HOLD_SHIFT},
+      {"CAUSE_ECC", JF_LSC_CAUSE_ECC, JF_LSC_CAUSE_ECC_SHIFT},
+      {"CAUSE_QUEUE_PARITY", JF_LSC_CAUSE_QUEUE_PARITY, JF_LSC_CAUSE_QUEUE_PARITY_SHIFT},
+      {"CAUSE_STATE_PARITY", JF_LSC_CAUSE_STATE_PARITY, JF_LSC_CAUSE_STATE_PARITY_SHIFT},
+      {"CAUSE_REPLAY", JF_LSC_CAUSE_REPLAY, JF_LSC_CAUSE_REPLAY_SHIFT},
+      {"SYNDROME_VALID", JF_LSC_SYNDROME_VALID, JF_LSC_SYNDROME_VALID_SHIFT},
+      {"BUS_ERROR_WRITE", JF_LSC_BUS_ERROR_WRITE, JF_LSC_BUS_ERROR_WRITE_SHIFT},
+      {"SELFTEST_START", JF_LSC_SELFTEST_START, JF_LSC_SELFTEST_START_SHIFT},
+      {"SELFTEST_BUSY", JF_LSC_SELFTEST_BUSY, JF_LSC_SELFTEST_BUSY_SHIFT},
+      {"SELFTEST_DONE", JF_LSC_SELFTEST_DONE, JF_LSC_SELFTEST_DONE_SHIFT},
+      {"SELFTEST_PASS", JF_LSC_SELFTEST_PASS, JF_LSC_SELFTEST_PASS_SHIFT},
+      {"EV_MISMATCH", JF_LSC_EV_MISMATCH, JF_LSC_EV_MISMATCH_SHIFT},
+      {"EV_FATAL", JF_LSC_EV_FATAL, JF_LSC_EV_FATAL_SHIFT},
+      {"EV_ISOLATED", JF_LSC_EV_ISOLATED, JF_LSC_EV_ISOLATED_SHIFT},
+      {"EV_BUS_ERROR", JF_LSC_EV_BUS_ERROR, JF_LSC_EV_BUS_ERROR_SHIFT},
+      {"EV_ECC_CORRECTED", JF_LSC_EV_ECC_CORRECTED, JF_LSC_EV_ECC_CORRECTED_SHIFT},
+      {"EV_SELFTEST_DONE", JF_LSC_EV_SELFTEST_DONE, JF_LSC_EV_SELFTEST_DONE_SHIFT},
+      {"EV_SYNC_ERROR", JF_LSC_EV_SYNC_ERROR, JF_LSC_EV_SYNC_ERROR_SHIFT},
+      {"SYNDROME_GROUP_LAST",
+       JF_LSC_SYNDROME_GROUP(popcount(JF_LSC_SYNDROME_GROUPS_MASK) - 1u),
+       popcount(JF_LSC_SYNDROME_GROUPS_MASK) - 1u},
+  };
+
+  print_values(values, COUNT(values));
+  check_fields(fields, COUNT(fields));
+
+  /* the STATE_WORDS field must hold the largest build, 64 words */
+  if ((JF_LSC_PARAMS_STATE_WORDS_MASK >> JF_LSC_PARAMS_STATE_WORDS_SHIFT) < 64u) {
+    mismatch("PARAMS_STATE_WORDS_WIDTH", JF_LSC_PARAMS_STATE_WORDS_MASK);
+  }
+
+  check_flags(flags, COUNT(flags));
+
+  /* the indexed device region macros must match the named offsets */
+  same("DEV_BASE_0", JF_LSC_DEV_BASE(0), JF_LSC_DEV0_BASE);
+  same("DEV_MASK_0", JF_LSC_DEV_MASK(0), JF_LSC_DEV0_MASK);
+  same("DEV_BASE_1", JF_LSC_DEV_BASE(1), JF_LSC_DEV1_BASE);
+  same("DEV_MASK_1", JF_LSC_DEV_MASK(1), JF_LSC_DEV1_MASK);
+}
+
+int main(int argc, char **argv) {
+  if (argc == 2 && strcmp(argv[1], "fcu") == 0) {
+    dump_fcu();
+  } else if (argc == 2 && strcmp(argv[1], "lsc") == 0) {
+    dump_lsc();
+  } else {
+    fprintf(stderr, "usage: %s fcu|lsc\n", argv[0]);
+    return 1;
   }
   return 0;
 }

@@ -16,11 +16,6 @@ package jf_tests_pkg;
     int STATUS_WORDS;
     int INT_BASE;
 
-    string test_name = "";
-    int unsigned seed = 1;
-    bit finished = 0;
-    string measures[$];
-
     typedef struct {
       int index;
       int sev;
@@ -32,33 +27,7 @@ package jf_tests_pkg;
     bit traffic_on = 0;
     int unsigned traffic_ops = 0;
 
-    // basic timing
-    task tick(int n = 1);
-      repeat (n) @(negedge vif.clk);
-    endtask
-
-    // returns in the active region of edge e, before the block updates
-    task at_edge(longint e);
-      if (vif.clk && edge_num + 1 == e) return;
-      if (edge_num + 1 > e) begin
-        tb_error($sformatf("testbench: edge %0d already passed", e));
-        return;
-      end
-      forever begin
-        @(posedge vif.clk);
-        if (edge_num + 1 >= e) break;
-      end
-    endtask
-
-    // returns at the falling edge before edge e, so a value driven now is first sampled at e
-    task before_edge(longint e);
-      at_edge(e - 1);
-      @(negedge vif.clk);
-    endtask
-
-    function longint next_edge();
-      return edge_num + 1;
-    endfunction
+    `include "jf_tests_common.svh"
 
     // fault lines, driven at a falling edge
     function void line(int i, bit value);
@@ -74,27 +43,6 @@ package jf_tests_pkg;
 
     function void lines_all(bit value);
       for (int i = 0; i < NUM_FAULTS; i++) vif.stim_fault[i] = value;
-    endfunction
-
-    // register access
-    task wr(logic [11:0] addr, logic [31:0] data);
-      host.write(addr, data, 0);
-    endtask
-
-    task wr_rej(logic [11:0] addr, logic [31:0] data);
-      host.write(addr, data, 1);
-    endtask
-
-    task rd(logic [11:0] addr, output logic [31:0] data);
-      host.read(addr, data, 0);
-    endtask
-
-    task rd_check(logic [11:0] addr, logic [31:0] expected, logic [31:0] mask = 32'hFFFF_FFFF);
-      host.read_check(addr, expected, mask);
-    endtask
-
-    function longint last_done();
-      return host.last_done_edge;
     endfunction
 
     task host_gaps(int unsigned lo, int unsigned hi);
@@ -334,10 +282,6 @@ package jf_tests_pkg;
       tick(2);
     endtask
 
-    function void measure(string text);
-      measures.push_back(text);
-    endfunction
-
     task finish_test();
       if (finished) return;
       finished = 1;
@@ -346,16 +290,13 @@ package jf_tests_pkg;
               pmic_releases,
               pmic_acks
               ));
-      foreach (measures[k]) $display("MEASURE %s: %s", test_name, measures[k]);
-      $display("%s: %0d cycles, %0d scoreboard compares, %0d APB transfers", test_name,
-               cycle_count, compares, host.transfers);
-      if (error_count == 0) begin
-        $display("PASS %s", test_name);
-        $finish;
-      end else begin
-        $display("FAIL %s (%0d errors)", test_name, error_count);
-        $fatal(1, "test failed");
-      end
+      report_result($sformatf(
+                    "%s: %0d cycles, %0d scoreboard compares, %0d APB transfers",
+                    test_name,
+                    cycle_count,
+                    compares,
+                    host.transfers
+                    ));
     endtask
 
     function new(virtual jf_tb_if vif, jf_apb_host host, jf_ref_model model, int num_faults,

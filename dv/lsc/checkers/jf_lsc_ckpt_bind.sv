@@ -18,8 +18,13 @@ bind jf_lsc_ckpt jf_lsc_ckpt_checker #(
     .restore_data (restore_data_o),
     .restore_done (restore_done_o),
     .ecc_fatal    (ecc_fatal_o),
+    .rd_en        (rd_en),
+    .rd_addr      (rd_addr),
+    .rd_data      (rd_data),
+    .scrub_read   (scrub_read),
     .wr_en        (wr_en),
     .wr_addr      (wr_addr),
     .wr_data      (wr_data),
+    .mem          (u_ram.g_flops.mem_q),
     .pc_code      (pc_code_q)
 );

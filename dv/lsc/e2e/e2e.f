@@ -1,6 +1,7 @@
 +incdir+.
 +incdir+../tb
 +incdir+../tests
++incdir+../../tests
 +incdir+../../../rtl/include
 ../tb/jf_lsc_tb_pkg.sv
 ../tb/jf_lsc_ref_pkg.sv

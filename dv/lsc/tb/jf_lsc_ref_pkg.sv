@@ -149,6 +149,7 @@ package jf_lsc_ref_pkg;
     longint accept_edge;
     bit dropped;
     bit responded;
+    bit bad_parity;
   } request_t;
 
   // M's outputs of one cycle and what became of them
@@ -178,6 +179,19 @@ package jf_lsc_ref_pkg;
     longint request;
     int drop;
   } sys_read_t;
+
+  // flops of the protected state that a test flips, as it reports them to the model
+  localparam int UPSET_WORD = 0;
+  localparam int UPSET_PC = 1;
+  localparam int UPSET_STATE_PARITY = 2;
+  localparam int UPSET_QUEUE = 3;
+
+  typedef struct {
+    int kind;
+    int index;
+    logic [CODE_W-1:0] mask;
+    longint after;
+  } upset_t;
 
   class jf_lsc_ref_model;
 
@@ -272,7 +286,41 @@ package jf_lsc_ref_pkg;
     longint replay_release_edge = -1000;
     bit hold = 0;
     bit hold_unsure = 0;
-    bit expect_replay_fatal = 0;
+
+    // safe-state code bits flipped and not yet rewritten, per word and in the PC
+    logic [CODE_W-1:0] word_upset[MAX_WORDS];
+    logic [CODE_W-1:0] pc_upset = 0;
+    upset_t upsets[$];
+    int scrub_ptr = 0;
+    bit scrub_read = 0;
+    int scrub_word = 0;
+    logic [CODE_W-1:0] scrub_code = 0;
+    bit restore_read = 0;
+    int restore_word = 0;
+    logic [CODE_W-1:0] restore_code = 0;
+    longint word_commit_edge[MAX_WORDS];
+    longint state_parity_edge = -1000;
+    logic [31:0] ecc_count = 0;
+    bit ecc_unsure = 0;
+    int ecc_backlog = 0;
+    bit restore_data_unsure = 0;
+    longint failed_edge = -1000;
+
+    // what the protection did, for the tests
+    longint last_correction_edge = -1000;
+    longint unsigned scrub_reads = 0;
+    longint unsigned scrub_writebacks = 0;
+    longint unsigned scrub_cancels = 0;
+    longint last_scrub_cancel_edge = -1000;
+    longint first_ecc_fatal_edge = -1000;
+    longint last_queue_fatal_edge = -1000;
+    longint last_replay_fatal_edge = -1000;
+
+    // bus fatal causes, found on one edge and recorded on the next
+    longint queue_fatal_due = -1000;
+    longint replay_fatal_due = -1000;
+    longint replay_answer_due = -1000;
+    longint reads_outstanding_before = 0;
 
     // registers
     bit scrub_en = 0;
@@ -396,7 +444,25 @@ package jf_lsc_ref_pkg;
       replay_answered = 0;
       hold = 0;
       hold_unsure = 0;
-      expect_replay_fatal = 0;
+      foreach (word_upset[k]) word_upset[k] = 0;
+      pc_upset = 0;
+      upsets.delete();
+      scrub_ptr = 0;
+      scrub_read = 0;
+      restore_read = 0;
+      foreach (word_commit_edge[k]) word_commit_edge[k] = -1000;
+      state_parity_edge = -1000;
+      ecc_count = 0;
+      ecc_unsure = 0;
+      ecc_backlog = 0;
+      restore_data_unsure = 0;
+      failed_edge = -1000;
+      queue_fatal_due = -1000;
+      replay_fatal_due = -1000;
+      replay_answer_due = -1000;
+      first_ecc_fatal_edge = -1000;
+      last_queue_fatal_edge = -1000;
+      last_replay_fatal_edge = -1000;
       scrub_en = 0;
       boot_pc = LSC_RST_BOOT_PC;
       dev_base_q = '{0, 0};
@@ -447,6 +513,7 @@ package jf_lsc_ref_pkg;
       longint k;
       received_t r;
       bit cleared;
+      string beat;
       in_reset = e < 0;
       compares++;
       expect_bit("mismatch_o", mismatch, s.mismatch);
@@ -464,10 +531,11 @@ package jf_lsc_ref_pkg;
           check_eq("m_restore_idx_o", restore_idx, s.m_restore_idx);
           check_eq("c_restore_idx_o", restore_idx, s.c_restore_idx);
         end
-        expect_word($sformatf("m_restore_data_o (%s %0d)", restore_pc ? "pc" : "word", restore_idx),
-                    restore_data, s.m_restore_data);
-        expect_word($sformatf("c_restore_data_o (%s %0d)", restore_pc ? "pc" : "word", restore_idx),
-                    restore_data, s.c_restore_data);
+        beat = $sformatf("%s %0d", restore_pc ? "pc" : "word", restore_idx);
+        if (!restore_data_unsure) begin
+          expect_word($sformatf("m_restore_data_o (%s)", beat), restore_data, s.m_restore_data);
+          expect_word($sformatf("c_restore_data_o (%s)", beat), restore_data, s.c_restore_data);
+        end
       end
       expect_bit("pready", pready, s.pready);
       if (pready && s.pready) begin
@@ -578,6 +646,13 @@ package jf_lsc_ref_pkg;
       if (q.addr !== s.sys_req_addr)
         tb_error($sformatf("system read 0x%08h, next read of M is 0x%08h", s.sys_req_addr, q.addr));
       requests[id].issue_edge = k;
+      if (reads_in_flight() > MAX_READS)
+        tb_error($sformatf(
+                 "read 0x%08h left the request buffer at %0d with %0d reads in flight",
+                 q.addr,
+                 k,
+                 reads_in_flight() - 1
+                 ));
 
       // older writes to the same word have left
       foreach (requests[w]) begin
@@ -601,10 +676,10 @@ package jf_lsc_ref_pkg;
       if (!q.device) return;
 
       device_reads_issued++;
-      if (q.checked_edge < 0 || q.checked_edge > k)
-        tb_error($sformatf(
-                 "device read 0x%08h issued at %0d before its request was checked clean", q.addr, k
-                 ));
+      if (q.checked_edge < 0 || q.checked_edge >= k)
+        tb_error(
+            $sformatf(
+            "device read 0x%08h issued at %0d, its request not marked checked before", q.addr, k));
       foreach (sys_reads[i])
       if (requests.exists(
               sys_reads[i].request
@@ -660,6 +735,7 @@ package jf_lsc_ref_pkg;
         q.accept_edge = -1;
         q.dropped = 0;
         q.responded = 0;
+        q.bad_parity = 0;
         requests[next_request] = q;
         if (q.write) writes_pending.push_back(next_request);
         else reads_pending.push_back(next_request);
@@ -735,10 +811,12 @@ package jf_lsc_ref_pkg;
                 $sformatf(
                 "replay answer to read 0x%08h, replay holds 0x%08h", requests[id].addr, replay_addr
                 ));
-          else if (requests[id].checked_edge < 0 || requests[id].checked_edge > e - 1)
+          else if (e != replay_answer_due)
             tb_error($sformatf(
-                     "replay answer to device read 0x%08h before its request was checked",
-                     requests[id].addr
+                     "replay answer to device read 0x%08h at %0d, expected at %0d",
+                     requests[id].addr,
+                     e,
+                     replay_answer_due
                      ));
           expect_word("m_rsp_data_o from the replay", replay_data, s.m_rsp_data);
           expect_bit("m_rsp_error_o from the replay", replay_error, s.m_rsp_error);
@@ -747,6 +825,9 @@ package jf_lsc_ref_pkg;
           replay_request  = id;
           replays_answered++;
         end
+      end else if (e == replay_answer_due) begin
+        tb_error($sformatf("no replay answer at %0d, m_rsp_valid_o low", e));
+        replay_answered = 1;
       end
 
       if (s.sys_wrsp_valid) begin
@@ -807,9 +888,15 @@ package jf_lsc_ref_pkg;
         if (v[CMP_RET_WR_EN]) begin
           if (v[CMP_RET_IDX_LSB+:6] >= SW)
             tb_error($sformatf("model: core retired a write to word %0d", v[CMP_RET_IDX_LSB+:6]));
-          else safe[v[CMP_RET_IDX_LSB+:6]] = v[CMP_RET_DATA_LSB+:32] ^ 32'(break_kind == "commit");
+          else begin
+            safe[v[CMP_RET_IDX_LSB+:6]] = v[CMP_RET_DATA_LSB+:32] ^ 32'(break_kind == "commit");
+            word_upset[v[CMP_RET_IDX_LSB+:6]] = 0;
+            word_commit_edge[v[CMP_RET_IDX_LSB+:6]] = e;
+            word_committed = 1;
+          end
         end
-        safe_pc = v[CMP_RET_PC_LSB+:32];
+        safe_pc  = v[CMP_RET_PC_LSB+:32];
+        pc_upset = 0;
         commits++;
       end
       if (m.request >= 0) requests[m.request].checked_edge = e;
@@ -873,7 +960,7 @@ package jf_lsc_ref_pkg;
           value[LSC_STATUS_STATE_LSB+:3] = state;
           value[LSC_STATUS_CAUSE_LSB+:4] = cause;
           value[LSC_STATUS_REPLAY_BIT] = replay_held;
-          value[LSC_STATUS_HOLD_BIT] = hold;
+          value[LSC_STATUS_HOLD_BIT] = hold && !(e == replay_release_edge && !replay_held);
           // a device read on its way to the system counts as well
           foreach (requests[i]) begin
             if (requests[i].device && !requests[i].dropped && requests[i].issue_edge >= 0 &&
@@ -884,9 +971,7 @@ package jf_lsc_ref_pkg;
           end
           if (e - replay_fill_edge <= 1 || e - replay_release_edge <= 1)
             mask[LSC_STATUS_REPLAY_BIT] = 0;
-          if (hold_unsure || e - replay_release_edge <= 2 || e == last_stop)
-            mask[LSC_STATUS_HOLD_BIT] = 0;
-          if (expect_replay_fatal) mask[LSC_STATUS_CAUSE_LSB+:4] = 0;
+          if (hold_unsure) mask[LSC_STATUS_HOLD_BIT] = 0;
         end
         LSC_REG_BOOT_PC: value = boot_pc;
         LSC_REG_DEV0_BASE: value = dev_base_q[0];
@@ -909,7 +994,10 @@ package jf_lsc_ref_pkg;
           value = mismatch_count;
           if (count_unsure) mask = 0;
         end
-        LSC_REG_ECC_CORRECTED: value = 0;
+        LSC_REG_ECC_CORRECTED: begin
+          value = ecc_count;
+          if (ecc_unsure) mask = 0;
+        end
         LSC_REG_BUS_ERROR: begin
           value = {31'h0, bus_error_write};
           if (e - bus_error_edge <= 1) mask[0] = 0;
@@ -927,7 +1015,6 @@ package jf_lsc_ref_pkg;
         LSC_REG_IRQ_STATUS: begin
           value = {25'h0, irq_status};
           if (e - bus_error_edge <= 1) mask[EV_BUS_ERROR] = 0;
-          if (expect_replay_fatal) mask[EV_FATAL] = 0;
         end
         LSC_REG_CYCLE_LO: value = 32'(e + 1);
         LSC_REG_CYCLE_HI: value = cycle_hi_latch;
@@ -963,6 +1050,11 @@ package jf_lsc_ref_pkg;
         LSC_REG_DEV1_MASK: dev_mask_q[1] = data;
         LSC_REG_SYNDROME: if (data[LSC_SYNDROME_VALID_BIT]) syndrome = 0;
         LSC_REG_MISMATCH_COUNT: mismatch_count = 0;
+        LSC_REG_ECC_CORRECTED: begin
+          ecc_count   = 0;
+          ecc_unsure  = 0;
+          ecc_cleared = e;
+        end
         LSC_REG_BUS_ERROR: if (data[LSC_BUS_ERROR_WRITE_BIT]) bus_error_write = 0;
         LSC_REG_SELFTEST: begin
           if (data[LSC_SELFTEST_START_BIT]) begin
@@ -985,6 +1077,10 @@ package jf_lsc_ref_pkg;
       bit [2:0] next, prior, prior2;
       logic [31:0] value, mask;
       longint t;
+      bit ecc_fatal, restore_bad, pc_bad;
+      int corrections, writeback, flips;
+      bit [3:0] fatal_causes;
+      upset_t later[$];
 
       if (!s.rst_n) begin
         async_reset();
@@ -1016,6 +1112,7 @@ package jf_lsc_ref_pkg;
       if (e == drop_due) drop_requests();
       idle = idle_now(s);
       received[e] = '{s.m_req_ready, s.m_rsp_valid, s.m_rsp_data, s.m_rsp_error, s.m_in, s.m_run};
+      reads_outstanding_before = sys_reads.size();
       cycles[e] = '{vec: s.m_vec, valid: m_run, request: -1};
       bus_edge(s);
 
@@ -1053,6 +1150,44 @@ package jf_lsc_ref_pkg;
         last_check_t = check_now.t;
       end
 
+      // decodes of cycle e - 1: the scrub or restore read of edge e - 1, and the PC
+      ecc_fatal = 0;
+      restore_bad = 0;
+      pc_bad = 0;
+      corrections = 0;
+      writeback = -1;
+      flips = scrub_read ? decode_outcome(scrub_code, $sformatf("word %0d", scrub_word)) : 0;
+      if (flips == 1) begin
+        corrections++;
+        writeback = scrub_word;
+      end
+      ecc_fatal |= flips == 2;
+      flips = restore_read ? decode_outcome(restore_code, $sformatf("word %0d", restore_word)) : 0;
+      if (flips == 1) corrections++;
+      restore_bad = flips == 2;
+      flips = decode_outcome(pc_upset, "the PC");
+      if (flips == 1) begin
+        corrections++;
+        pc_upset = 0;
+      end
+      pc_bad = flips == 2;
+      ecc_fatal |= restore_bad | pc_bad;
+      if (ecc_fatal && first_ecc_fatal_edge < 0) first_ecc_fatal_edge = e;
+
+      // reads of edge e see the safe state before the writes of e
+      scrub_read = scrub_en && initialized && prior != ST_RESTORE;
+      if (scrub_read) begin
+        scrub_word = scrub_ptr;
+        scrub_code = word_upset[scrub_ptr];
+        scrub_ptr  = (scrub_ptr + 1) % SW;
+        scrub_reads++;
+      end
+      restore_read = prior == ST_RESTORE && !startup && e > restore_edge && e <= restore_edge + SW;
+      if (restore_read) begin
+        restore_word = int'(e - restore_edge - 1);
+        restore_code = word_upset[restore_word];
+      end
+
       // apb: a completion, or the start of the next transfer
       pready = 0;
       pslverr = 0;
@@ -1082,6 +1217,44 @@ package jf_lsc_ref_pkg;
           pslverr = apb_err;
         end else apb_err = !mapped(s.paddr);
       end
+
+      // commit of the check registered at e - 1
+      word_committed = 0;
+      if (check_last_valid && !check_last.mismatch && prior == ST_RUN) commit(check_last);
+
+      // scrub write-back, dropped for a commit of its word at e - 1 or of any word at e
+      if (writeback >= 0) begin
+        if (word_committed || word_commit_edge[writeback] == e - 1) begin
+          scrub_cancels++;
+          last_scrub_cancel_edge = e;
+        end else begin
+          word_upset[writeback] = 0;
+          scrub_writebacks++;
+        end
+      end
+
+      // corrections, one count per edge
+      if (corrections > 0) begin
+        set_events[EV_ECC_CORRECTED] = 1;
+        last_correction_edge = e;
+      end
+      ecc_backlog += corrections;
+      if (ecc_backlog > 0 && !(break_kind == "ecc" && corrections > 0)) begin
+        if (ecc_count != 32'hFFFF_FFFF) ecc_count++;
+        ecc_backlog--;
+        if (ecc_cleared == e) ecc_unsure = 1;
+      end
+
+      // fatal causes of edge e
+      fatal_causes = 0;
+      fatal_causes[CAUSE_ECC] = break_kind == "fatal" ? ecc_fatal_late : ecc_fatal;
+      fatal_causes[CAUSE_STATE_PARITY] = e == state_parity_edge + 1 + (break_kind == "fatal");
+      fatal_causes[CAUSE_QUEUE_PARITY] = e == queue_fatal_due;
+      fatal_causes[CAUSE_REPLAY] = e == replay_fatal_due;
+      if (fatal_causes[CAUSE_QUEUE_PARITY]) last_queue_fatal_edge = e;
+      if (fatal_causes[CAUSE_REPLAY]) last_replay_fatal_edge = e;
+      ecc_fatal_late = ecc_fatal;
+      bus_faults(s, prior, prior2);
 
       // recovery state
       next = prior;
@@ -1124,18 +1297,20 @@ package jf_lsc_ref_pkg;
         default:  ;
       endcase
       if (prior != ST_ISOLATED && prior != ST_FAILED && iso_seen) next = ST_ISOLATED;
-      if (next == ST_ISOLATED && prior != ST_ISOLATED) begin
-        set_events[EV_ISOLATED] = 1;
-        last_isolate_edge = e;
+      if (fatal_causes != 0) begin
+        cause |= fatal_causes;
+        if (fatal_causes[CAUSE_STATE_PARITY] || !(prior inside {ST_ISOLATED, ST_FAILED}))
+          next = ST_FAILED;
       end
+      if (next == ST_ISOLATED && prior != ST_ISOLATED) last_isolate_edge = e;
+      if (next == ST_FAILED && prior != ST_FAILED) failed_edge = e;
+      if (prior == ST_ISOLATED && prior2 != ST_ISOLATED) set_events[EV_ISOLATED] = 1;
+      if (prior == ST_FAILED && prior2 != ST_FAILED) set_events[EV_FATAL] = 1;
       if (next == ST_RUN && prior != ST_RUN) begin
         run_edge = e;
         commit_base = commits;
       end
       if (next == ST_ACKED && prior != ST_ACKED) last_ack_rise = e;
-
-      // commit of the check registered at e - 1
-      if (check_last_valid && !check_last.mismatch && prior == ST_RUN) commit(check_last);
 
       state_prev = prior;
       state = next;
@@ -1151,6 +1326,7 @@ package jf_lsc_ref_pkg;
       restore_pc = 0;
       restore_idx = 0;
       restore_data = 0;
+      restore_data_unsure = 0;
       t = restore_edge + (break_kind == "restore");
       // a restore cut short on edge I still shows its beat at [I]
       if ((state == ST_RESTORE || (prior == ST_RESTORE && state inside {ST_ISOLATED, ST_FAILED})) &&
@@ -1158,12 +1334,20 @@ package jf_lsc_ref_pkg;
         restore_valid = 1;
         if (e == t + SW + 2) begin
           restore_pc = 1;
-          if (startup) safe_pc = boot_pc;
+          if (startup) begin
+            safe_pc  = boot_pc;
+            pc_upset = 0;
+          end
           restore_data = safe_pc;
+          restore_data_unsure = pc_bad;
         end else begin
           restore_idx = int'(e - t - 2);
-          if (startup) safe[restore_idx] = 0;
+          if (startup) begin
+            safe[restore_idx] = 0;
+            word_upset[restore_idx] = 0;
+          end
           restore_data = safe[restore_idx];
+          restore_data_unsure = restore_bad;
         end
       end
 
@@ -1221,6 +1405,11 @@ package jf_lsc_ref_pkg;
         apb_rmask = mask;
       end
 
+      // flips made between this edge and the next
+      foreach (upsets[i]) if (upsets[i].after == e) apply_upset(upsets[i]);
+      later  = upsets.find(u) with (u.after > e);
+      upsets = later;
+
       // keep the histories short
       if (cycles.exists(e - 64)) cycles.delete(e - 64);
       if (received.exists(e - 64)) received.delete(e - 64);
@@ -1230,6 +1419,102 @@ package jf_lsc_ref_pkg;
     bit capture_pending = 0;
     logic [31:0] capture_flags = 0;
     longint capture_edge = -1000;
+    bit word_committed = 0;
+    bit ecc_fatal_late = 0;
+    longint ecc_cleared = -1000;
+
+    // a flip the test makes between edge after and the next, applied once the model took that edge
+    function void upset(int kind, int index, logic [CODE_W-1:0] mask, longint after);
+      upset_t u;
+      u = '{kind: kind, index: index, mask: mask, after: after};
+      if (after < e) tb_error($sformatf("model: upset after edge %0d reported late", after));
+      else if (after == e) apply_upset(u);
+      else upsets.push_back(u);
+    endfunction
+
+    function void apply_upset(upset_t u);
+      int marked;
+      case (u.kind)
+        UPSET_WORD: word_upset[u.index] ^= u.mask;
+        UPSET_PC: pc_upset ^= u.mask;
+        UPSET_STATE_PARITY: state_parity_edge = e;
+        default: begin
+          // every write that has left the request buffer and not issued
+          marked = 0;
+          foreach (writes_pending[i]) begin
+            if (requests[writes_pending[i]].dropped || requests[writes_pending[i]].t >= e) continue;
+            requests[writes_pending[i]].bad_parity = 1;
+            marked++;
+          end
+          if (marked == 0) tb_error("model: store queue upset with no write queued");
+        end
+      endcase
+    endfunction
+
+    // SECDED outcome of a code word with these bits flipped
+    function int decode_outcome(logic [CODE_W-1:0] flipped, string what);
+      int n;
+      n = $countones(flipped);
+      if (n > 2) tb_error($sformatf("model: %0d flipped bits in %s are not predicted", n, what));
+      return n;
+    endfunction
+
+    // A device read leaves the buffer on the first edge E after the one its request was marked
+    // checked on, with the queue, the port register and the outstanding reads empty at [E - 1].
+    // With a replay held it is answered at [E] instead, or fails the pair on E + 1.
+    function void bus_faults(sample_t s, bit [2:0] prior, bit [2:0] prior2);
+      longint id;
+      if (queue_parity_error()) begin
+        queue_fatal_due = e + 1 + (break_kind == "fatal");
+        block_queue();
+      end
+
+      // the stop edge drops it with the buffer
+      if (prior2 == ST_RUN && prior != ST_RUN) return;
+      id = replay_read_leaving(s);
+      if (id < 0) return;
+      if (requests[id].addr == replay_addr) replay_answer_due = e + 1;
+      else begin
+        replay_fatal_due = e + 1 + (break_kind == "fatal");
+        requests[id].dropped = 1;
+      end
+    endfunction
+
+    // the head write is checked and released at e and its parity is bad
+    function bit queue_parity_error();
+      longint id;
+      foreach (writes_pending[i]) begin
+        id = writes_pending[i];
+        if (requests[id].dropped) continue;
+        return requests[id].bad_parity && requests[id].released_edge >= 0 &&
+            requests[id].released_edge <= e && requests[id].checked_edge >= 0 &&
+            requests[id].checked_edge <= e;
+      end
+      return 0;
+    endfunction
+
+    // the first device read after a restart, when it leaves the request buffer at e
+    function longint replay_read_leaving(sample_t s);
+      longint id;
+      if (!replay_held || replay_answered) return -1;
+      if (s.sys_req_valid || reads_outstanding_before != 0) return -1;
+      foreach (reads_pending[i]) begin
+        id = reads_pending[i];
+        if (requests[id].dropped) continue;
+        if (!requests[id].device) return -1;
+        if (requests[id].checked_edge < 0 || requests[id].checked_edge >= e) return -1;
+        foreach (writes_pending[w])
+        if (!requests[writes_pending[w]].dropped && writes_pending[w] < id) return -1;
+        return id;
+      end
+      return -1;
+    endfunction
+
+    // nothing issues from the store queue after a parity error at its head
+    function void block_queue();
+      foreach (writes_pending[i]) requests[writes_pending[i]].dropped = 1;
+      writes_pending.delete();
+    endfunction
 
     // requests that can no longer be matched
     function void prune(longint id);
@@ -1261,12 +1546,22 @@ package jf_lsc_ref_pkg;
       return 0;
     endfunction
 
+    // reads on the port register or outstanding, responses up to the last edge taken counted
+    function int reads_in_flight();
+      int n;
+      n = 0;
+      foreach (requests[id])
+      if (!requests[id].write && requests[id].issue_edge >= 0 && !requests[id].responded) n++;
+      return n;
+    endfunction
+
     // writes released but not yet taken by the system
     function int writes_in_flight();
       int n;
       n = 0;
       foreach (requests[id])
-      if (requests[id].write && requests[id].released_edge >= 0 && requests[id].accept_edge < 0)
+      if (requests[id].write && !requests[id].dropped && requests[id].released_edge >= 0 &&
+          requests[id].accept_edge < 0)
         n++;
       return n;
     endfunction
@@ -1274,7 +1569,8 @@ package jf_lsc_ref_pkg;
     // what must hold once the bus is quiet
     function void final_check();
       foreach (requests[id]) begin
-        if (requests[id].write && requests[id].released_edge >= 0 && requests[id].issue_edge < 0)
+        if (requests[id].write && !requests[id].dropped && requests[id].released_edge >= 0 &&
+            requests[id].issue_edge < 0)
           tb_error($sformatf(
                    "released write 0x%08h data 0x%08h never reached the system",
                    requests[id].addr,

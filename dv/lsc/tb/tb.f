@@ -1,6 +1,7 @@
 +incdir+.
 +incdir+../../../rtl/include
 +incdir+../tests
++incdir+../../tests
 jf_lsc_tb_pkg.sv
 jf_lsc_ref_pkg.sv
 ../tests/jf_lsc_tests_pkg.sv

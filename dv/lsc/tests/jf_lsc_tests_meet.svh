@@ -387,6 +387,7 @@
   task device_sweep_pass(bit stop, int latency, output longint accept, inout longint seen_edge,
                          inout longint response);
     longint unsigned issued_before;
+    longint stop_edge;
     bring_up();
     issued_before = model.device_reads_issued;
     replays_before = model.replays_answered;
@@ -411,6 +412,19 @@
       end
       before_edge(seen_edge - 3);
       vif.rb_req = 1;
+
+      // The zero hold reads 1 from the stop edge once the response has filled the replay, which
+      // its retire cannot release before response + LAG + 3. Other passes read STATUS on the
+      // stop edge for the model alone.
+      stop_edge = seen_edge + 1;
+      if (stop_edge > response && stop_edge <= response + LAG + 2) begin
+        if ($urandom_range(1, 0))
+          check_at(stop_edge, LSC_REG_STATUS, 32'h1 << LSC_STATUS_HOLD_BIT,
+                   32'h1 << LSC_STATUS_HOLD_BIT, "zero hold on the stop edge");
+        else
+          check_at(stop_edge - 1, LSC_REG_STATUS, 0, 32'h1 << LSC_STATUS_HOLD_BIT,
+                   "zero hold on the edge before the stop");
+      end else check_at(stop_edge, LSC_REG_STATUS, 0, 0, "STATUS on the stop edge");
       for (int n = 0; n < 400 && !vif.rb_ack; n++) tick();
       tick(2);
       vif.rb_req = 0;
@@ -462,6 +476,14 @@
   function string meet_kind(bit write);
     if (write) return "write";
     return "read";
+  endfunction
+
+  // with the system always ready and only the read accepted at first in flight, the read
+  // behind it leaves at once, or with MAX_READS 1 on the edge the first one's response arrives
+  function longint meet_next_read_edge(longint first);
+    if (MAX_READS > 1) return first + 1;
+    foreach (meet_responses[n]) if (meet_responses[n] > first) return meet_responses[n] + 1;
+    return -1;
   endfunction
 
   function int meet_accept_index(bit write, logic [31:0] addr);
@@ -521,6 +543,11 @@
       tb_error($sformatf("system order: write of word %0d at %0d, its read at %0d, next read at %0d", m,
                          iw, ir, ib));
 
+    // the read leaves on the edge its write is taken, the next read as the limit allows
+    check_eq($sformatf("system accept of the read of word %0d", m), w_edge + 1, meet_sys_accepts[ir].e);
+    check_eq("system accept of the read behind it", meet_next_read_edge(meet_sys_accepts[ir].e),
+             meet_sys_accepts[ib].e);
+
     // the port was free while the read waited, and the buffer behind it was full
     free_cycles = 0;
     ready_low = 0;
@@ -536,11 +563,10 @@
   endtask
 
   task store_full_pass(int m);
-    int at, z, first, pos;
+    int at, z, next_write;
     logic [31:0] word_a, word_b, word_c;
-    longint load_accept, second_accept, open_edge, c_accept;
+    longint load_accept, second_accept, open_edge, write_edge, read_a_edge, read_b_edge;
     meet_access_t order[$];
-    bit found;
 
     bring_up();
     z = meet_zero();
@@ -600,20 +626,46 @@
     run_to_halt();
     meet_recording = 0;
 
-    // every queued write, then the waiting read, the read behind it and the next write
-    for (int n = 0; n <= STORE_DEPTH; n++) order.push_back('{0, 1, 32'h200 + 32'(4 * n)});
-    order.push_back('{0, 0, word_a});
-    order.push_back('{0, 0, word_b});
-    order.push_back('{0, 1, word_c});
+    // From the first write taken, the port takes one request per edge: a read that leaves the
+    // buffer first, otherwise the oldest queued write. The read of word m leaves on the edge
+    // write m is taken, and the later requests follow it.
+    if (meet_sys_accepts.size() == 0 || !meet_sys_accepts[0].write || meet_sys_accepts[0].addr != 32'h200) begin
+      tb_error("the oldest write was not the first request taken by the system");
+      return;
+    end
+    next_write = 1;
+    write_edge = meet_sys_accepts[0].e;
+    read_a_edge = m == 0 ? write_edge + 1 : -1;
+    read_b_edge = -1;
+    order.push_back(meet_sys_accepts[0]);
+    for (longint e = write_edge + 1; order.size() < STORE_DEPTH + 3; e++) begin
+      if (e == read_a_edge) begin
+        order.push_back('{e, 0, word_a});
+        read_b_edge = meet_next_read_edge(e);
+      end else if (e == read_b_edge) order.push_back('{e, 0, word_b});
+      else if (next_write <= STORE_DEPTH) begin
+        order.push_back('{e, 1, 32'h200 + 32'(4 * next_write)});
+        if (next_write == m) read_a_edge = e + 1;
+        next_write++;
+      end
+      if (e > write_edge + 4 * STORE_DEPTH + 200) begin
+        tb_error("testbench: no schedule for the requests behind the open system");
+        break;
+      end
+    end
+    order.push_back('{-1, 1, word_c});
+    order.push_back('{-1, 1, word_c + 4});
     if (meet_sys_accepts.size() < order.size())
       tb_error($sformatf("%0d system requests, at least %0d expected", meet_sys_accepts.size(),
                          order.size()));
     else
       foreach (order[n])
-        if (meet_sys_accepts[n].write != order[n].write || meet_sys_accepts[n].addr != order[n].addr)
-          tb_error($sformatf("system request %0d is %s 0x%08h, expected %s 0x%08h (read of word %0d)", n,
-                             meet_kind(meet_sys_accepts[n].write), meet_sys_accepts[n].addr,
-                             meet_kind(order[n].write), order[n].addr, m));
+        if (meet_sys_accepts[n].write != order[n].write || meet_sys_accepts[n].addr != order[n].addr ||
+            (order[n].e >= 0 && meet_sys_accepts[n].e != order[n].e))
+          tb_error($sformatf("system request %0d is %s 0x%08h taken on %0d, expected %s 0x%08h on %0d (read of word %0d)",
+                             n, meet_kind(meet_sys_accepts[n].write), meet_sys_accepts[n].addr,
+                             meet_sys_accepts[n].e, meet_kind(order[n].write), order[n].addr,
+                             order[n].e, m));
     check_final_state();
     measure($sformatf("read of queue word %0d of %0d taken from M on %0d, released with the system on %0d",
                       m, STORE_DEPTH + 1, load_accept, open_edge));

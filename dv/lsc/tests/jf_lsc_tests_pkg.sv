@@ -20,59 +20,7 @@ package jf_lsc_tests_pkg;
     int CMP_W;
     int NUM_GROUPS;
 
-    string test_name = "";
-    int unsigned seed = 1;
-    bit finished = 0;
-    string measures[$];
-
-    // basic timing
-    task tick(int n = 1);
-      repeat (n) @(negedge vif.clk);
-    endtask
-
-    // returns in the active region of edge e, before the block updates
-    task at_edge(longint e);
-      if (vif.clk && edge_num + 1 == e) return;
-      if (edge_num + 1 > e) begin
-        tb_error($sformatf("testbench: edge %0d already passed", e));
-        return;
-      end
-      forever begin
-        @(posedge vif.clk);
-        if (edge_num + 1 >= e) break;
-      end
-    endtask
-
-    // returns at the falling edge before edge e, so a value driven now is first sampled at e
-    task before_edge(longint e);
-      at_edge(e - 1);
-      @(negedge vif.clk);
-    endtask
-
-    function longint next_edge();
-      return edge_num + 1;
-    endfunction
-
-    // register access
-    task wr(logic [11:0] addr, logic [31:0] data);
-      host.write(addr, data, 0);
-    endtask
-
-    task wr_rej(logic [11:0] addr, logic [31:0] data);
-      host.write(addr, data, 1);
-    endtask
-
-    task rd(logic [11:0] addr, output logic [31:0] data);
-      host.read(addr, data, 0);
-    endtask
-
-    task rd_check(logic [11:0] addr, logic [31:0] expected, logic [31:0] mask = 32'hFFFF_FFFF);
-      host.read_check(addr, expected, mask);
-    endtask
-
-    function longint last_done();
-      return host.last_done_edge;
-    endfunction
+    `include "jf_tests_common.svh"
 
     // a write that completes at edge w
     task write_at(longint w, logic [11:0] addr, logic [31:0] data, bit expect_err = 0);
@@ -81,10 +29,6 @@ package jf_lsc_tests_pkg;
       if (last_done() != w)
         tb_error($sformatf("testbench: write meant for edge %0d completed at %0d", w, last_done()));
     endtask
-
-    function void measure(string text);
-      measures.push_back(text);
-    endfunction
 
     // waits until cond() holds, at falling edges, with a limit
     task wait_state(bit [2:0] st, int max_cycles, string what);
@@ -247,21 +191,22 @@ package jf_lsc_tests_pkg;
     `include "jf_lsc_tests_fault.svh"
     `include "jf_lsc_tests_rate.svh"
     `include "jf_lsc_tests_meet.svh"
+    `include "jf_lsc_tests_upset.svh"
+    `include "jf_lsc_tests_cover.svh"
 
     task finish_test();
       if (finished) return;
       finished = 1;
       vif.rb_req = 0;
-      foreach (measures[k]) $display("MEASURE %s: %s", test_name, measures[k]);
-      $display("%s: %0d cycles, %0d scoreboard compares, %0d checks, %0d commits, %0d APB transfers",
-               test_name, cycle_count, compares, model.checks_made, model.commits, host.transfers);
-      if (error_count == 0) begin
-        $display("PASS %s", test_name);
-        $finish;
-      end else begin
-        $display("FAIL %s (%0d errors)", test_name, error_count);
-        $fatal(1, "test failed");
-      end
+      report_result($sformatf(
+                    "%s: %0d cycles, %0d scoreboard compares, %0d checks, %0d commits, %0d APB transfers",
+                    test_name,
+                    cycle_count,
+                    compares,
+                    model.checks_made,
+                    model.commits,
+                    host.transfers
+                    ));
     endtask
 
     function new(virtual jf_lsc_tb_if vif, jf_lsc_apb_host host, jf_lsc_ref_model model, int lag,
@@ -328,6 +273,19 @@ package jf_lsc_tests_pkg;
         "store_full_same_word": test_store_full_same_word();
         "isolate_during_restore": test_isolate_during_restore();
         "selftest_while_running": test_selftest_while_running();
+        "ecc_scrub_correct": test_ecc_scrub_correct();
+        "ecc_restore_correct": test_ecc_restore_correct();
+        "ecc_pc_correct": test_ecc_pc_correct();
+        "ecc_scrub_cancel": test_ecc_scrub_cancel();
+        "ecc_scrub_fatal": test_ecc_scrub_fatal();
+        "ecc_restore_fatal": test_ecc_restore_fatal();
+        "ecc_pc_fatal": test_ecc_pc_fatal();
+        "queue_parity_fatal": test_queue_parity_fatal();
+        "state_parity_fatal": test_state_parity_fatal();
+        "replay_address_fatal": test_replay_address_fatal();
+        "fatal_while_isolated": test_fatal_while_isolated();
+        "isolate_states": test_isolate_states();
+        "syndrome_clear_capture": test_syndrome_clear_capture();
         default: tb_error($sformatf("unknown test '%s'", name));
       endcase
     endtask

@@ -1,6 +1,7 @@
   // straight bursts of one kind of access, every one to its own word
   localparam int BURST = 300;
   localparam int SKIP = 30;
+  localparam int READ_LATENCY = 2;
 
   function void make_burst(int kind);
     int at, zero_reg, words;
@@ -35,8 +36,8 @@
     reset_block(2);
     config_devices();
     sys_cfg.ready_percent = ready_percent;
-    sys_cfg.latency_min = 2;
-    sys_cfg.latency_max = 2;
+    sys_cfg.latency_min = READ_LATENCY;
+    sys_cfg.latency_max = READ_LATENCY;
     sys_cfg.wlatency_min = 1;
     sys_cfg.wlatency_max = 3;
     make_burst(kind);
@@ -107,9 +108,46 @@
     // the port takes one request per cycle, so it is never empty while one is waiting
     run_burst(2, 100);
     rate = rate_of(accept_edges);
-    measure($sformatf("alternating reads and writes, system always ready: %0.3f requests per cycle, port empty %0d cycles with a request waiting",
-                      rate, idle_port));
+    target = alternating_target(1.0);
+    measure($sformatf("alternating reads and writes, system always ready: %0.3f requests per cycle, target %0.3f, port empty %0d cycles with a request waiting",
+                      rate, target, idle_port));
     if (idle_port > BURST / 50)
       tb_error($sformatf("system port empty for %0d cycles with a request waiting", idle_port));
+    if (rate < 0.99 * target)
+      tb_error($sformatf("alternating requests accepted at %0.3f per cycle, target %0.3f", rate,
+                         target));
+    check_final_state();
+
+    run_burst(2, 70);
+    rate = rate_of(accept_edges);
+    ready = real'(ready_cycles) / real'(observed_edges);
+    target = alternating_target(ready);
+    measure($sformatf("alternating reads and writes, system ready %0.2f of cycles: %0.3f requests per cycle, target %0.3f, port empty %0d cycles with a request waiting",
+                      ready, rate, target, idle_port));
+    if (idle_port > BURST / 50)
+      tb_error($sformatf("system port empty for %0d cycles with a request waiting", idle_port));
+    if (rate < 0.9 * target)
+      tb_error($sformatf("alternating requests under backpressure at %0.3f per cycle, below 0.9 of %0.3f",
+                         rate, target));
     check_final_state();
   endtask
+
+  // Requests per cycle of alternating reads and writes with the system ready in a fraction of
+  // cycles. A read holds its slot of the read limit for about 1 / ready cycles on the port plus
+  // the read latency. With MAX_READS 1 the next read also waits, with probability
+  // (1 - ready)^latency, for the write issued between the two to be taken.
+  function real alternating_target(real ready);
+    real target, writes, wait_port, period;
+
+    // one request per ready cycle, and two per write the queue allows
+    target = ready;
+    writes = real'(STORE_DEPTH) / real'(RETIRE_DIST + LAG + 3);
+    if (writes < 1.0) target = target < 2.0 * writes ? target : 2.0 * writes;
+
+    // two per read the limit allows
+    wait_port = 1.0 / ready;
+    if (MAX_READS == 1) period = wait_port + READ_LATENCY + (1.0 - ready) ** READ_LATENCY / ready;
+    else period = (wait_port + READ_LATENCY) / MAX_READS;
+    if (2.0 / period < target) target = 2.0 / period;
+    return target;
+  endfunction

@@ -1,0 +1,31 @@
+bind jf_lsc_bus jf_lsc_bus_checker #(
+    .STORE_DEPTH(STORE_DEPTH),
+    .MAX_READS  (MAX_READS)
+) u_bus_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .stop         (stop_i),
+    .req_valid    (m_req_valid_i),
+    .req_ready    (m_req_ready_o),
+    .req_write    (m_req_write_i),
+    .req_addr     (m_req_addr_i),
+    .req_wdata    (m_req_wdata_i),
+    .req_strb     (m_req_strb_i),
+    .rsp_valid    (m_rsp_valid_o),
+    .commit       (commit_i),
+    .chk_req_fire (chk_req_fire_i),
+    .chk_req_write(chk_req_write_i),
+    .chk_ret_valid(chk_ret_valid_i),
+    .chk_ret_bus  (chk_ret_bus_i),
+    .dev0_base    (dev0_base_i),
+    .dev0_mask    (dev0_mask_i),
+    .dev1_base    (dev1_base_i),
+    .dev1_mask    (dev1_mask_i),
+    .sys_req_valid(sys_req_valid_o),
+    .sys_req_ready(sys_req_ready_i),
+    .sys_req_write(sys_req_write_o),
+    .sys_req_addr (sys_req_addr_o),
+    .sys_req_wdata(sys_req_wdata_o),
+    .sys_req_strb (sys_req_strb_o),
+    .sys_rsp_valid(sys_rsp_valid_i)
+);
