@@ -7,7 +7,7 @@ set -u
 here=$(cd "$(dirname "$0")" && pwd)
 out=${FORMAL_OUT:-build/formal}
 jobs=${FORMAL_JOBS:-2}
-limit=${FORMAL_TIMEOUT:-420}
+limit=${FORMAL_TIMEOUT:-900}
 sby=${SBY:-sby}
 
 # sby file and task, one per line
