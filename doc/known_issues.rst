@@ -66,33 +66,58 @@ the mutants or reading, and limits of the checks, each with its reason.
      - The plan protects the safe state, the store queue entries, the
        recovery state and the compare path only. A reach of its own for
        jf_lsc's flops needs a campaign like Jackfish-FCU's.
-   * - jf_lsc with alternating reads and writes and the system always ready
-       accepts 0.909 requests per cycle at the default build and 0.923 at
-       max, below one per cycle, with no cycle in which the system port sat
-       empty while a request waited. A read at ``MAX_READS`` 1 accepts one
-       request every three cycles with a latency of two.
-     - A write that takes the port ahead of a read fills the two-entry
-       request buffer. The one-per-cycle target holds for read bursts and
-       write bursts alone (``throughput_reads``, ``throughput_writes``).
-   * - jf_lsc's reference model does not model SECDED corrections, so
-       ``ECC_CORRECTED`` and its event are checked from the specification in
-       ``scrub_commit_race`` only. The REPLAY, ECC, queue parity and state
-       parity fatal causes are driven by no top-level test yet.
-     - The model and tests were written in one pass.
+   * - In jf_lsc a cleared write waits at the store queue head for as long
+       as a read leaves the request buffer on every edge. Nothing is lost or
+       reordered, but a program that polls normal memory in an unbroken run
+       of reads, within ``MAX_READS`` and a short read latency, can hold back
+       its own earlier write with no fixed bound.
+     - Reads take the port first so that alternating traffic runs at one
+       request per cycle. A cleared write that lost the port on one edge
+       could take it on the next, which costs a read only when reads leave
+       on two edges in a row, but that rule is not in the specification or
+       the RTL yet.
+   * - jf_lsc's reference model does not follow the request buffer or the
+       queue contents, so reads going first and a write waiting only while a
+       read leaves are checked in ``store_full_same_word`` and the rate tests,
+       not under random traffic. ``STATUS.HOLD`` for a device read still in
+       flight at the stop, and ``m_in_o`` on the edge after the replay is
+       released, are not predicted.
+     - The model checks the system port's order by the commit rules only.
+   * - The specification does not say on which edge a device read leaves the
+       request buffer after its request is checked. The model takes the edge
+       after the check register marks it, which the design does.
+     - Found while tightening the REPLAY edge.
    * - jf_lsc's bus unit testbench carries a model written by the unit's
        designer, which shares the designer's reading of the specification.
      - Only one model per unit was written. Independence rests on the
        top-level reference model.
    * - Mutant 4 of jf_lsc's table is killed by the bus unit testbench's
-       random stimulus at the max build and seed 1, not by a directed case.
-       The eqy proofs of mutants 2, 13 and 27 run at the smallest sizes, and
-       the proof of 27 compares the check's clean bit only while the check is
-       valid, which is how the controller reads it.
-     - A directed case and larger proofs were not written in this pass.
-   * - jf_lsc's RTL is not counted by ``make coverage``, has no proofs in
-       ``make formal``, and has not been synthesized or laid out, so its
-       800 MHz target is unmeasured.
-     - Left for the closure of jf_lsc.
+       directed ``test_tail_checks`` at the max build only. The eqy proofs of
+       mutants 2, 13 and 27 run at the smallest sizes, and the proof of 27
+       compares the check's clean bit only while the check is valid, which is
+       how the controller reads it.
+     - Larger proofs were not written.
+   * - jf_lsc's proofs are of safety properties, apart from the bounded
+       recovery time, so a bus unit that never releases a write passes them
+       and only the tests catch it. The bus unit's ``bmc`` task reaches 16
+       cycles, too few for a replay after a restart, which only the
+       k-induction tasks cover. The bus harness lets a restore take any
+       length and the device regions change in any state but RUN, looser
+       than the specification. The recovery controller's transition model
+       follows the RTL's structure, so a misreading shared by both would not
+       be found. The scrub pointer order, the ``SCRUB_EN`` and initialized
+       gating and the ``ECC_CORRECTED`` count are checked only in the tests.
+     - Proofs at small sizes, written in one pass.
+   * - Three branch points of jf_lsc are never hit: the correction backlog
+       of the safe state saturating at 15, which needs a flipped PC bit held
+       while the scrubber corrects 16 words, and the carry into the upper
+       half of the cycle counter and the mismatch cycle's borrow, which need
+       2^32 cycles.
+     - No test holds that many corrections, and the cycle counter is not in
+       the specification's test access table, so it cannot be preset.
+   * - jf_lsc's bound checkers do not run at the end-to-end level with
+       Jackfish-FCU.
+     - The end-to-end build does not read ``dv/lsc/checkers/checkers.f``.
    * - An upset in a flop of the reset synchronizer resets the whole block,
        which clears the log, the events and ``INTFAULT``.
      - The reset synchronizer is not protected.

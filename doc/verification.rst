@@ -607,9 +607,11 @@ time, as part of ``.ci/run`` (see `Continuous integration`_).
 Coverage
 ========
 
-``make coverage`` gives the line and branch coverage of ``rtl/`` and the hit
-count of every cover point in the test plan. It counts the runs of ``make
-test`` on the min and default builds, every top-level test that
+``make coverage`` reports each block apart, Jackfish-FCU as described here
+and jf_lsc as described under `Coverage of jf_lsc`_. For each it gives the
+line and branch coverage of the files of the block's file list and the hit
+count of every cover point in its test plan. For Jackfish-FCU it counts the
+runs of ``make test`` on the min and default builds, every top-level test that
 ``dv/tests/tests.list`` names for them, and the unit testbenches of
 ``jf_rollback`` (1 and 8 pairs) and ``jf_log`` (all three sizes, so the RAM
 macro path of ``LOG_DEPTH`` 64 is counted). These testbenches are built with
@@ -717,7 +719,7 @@ Gate level
 ==========
 
 ``make gl-test`` and ``make gl-reset`` run outside CI on the netlist that
-``make pnr`` synthesizes for its build (32 lines, 8 pairs, log depth 32), and
+``make pnr-fcu`` synthesizes for its build (32 lines, 8 pairs, log depth 32), and
 fail when the netlist or a cell model is missing. ``make gl-test`` flattens
 the netlist onto the cell functions of the platform's ASAP7 Liberty files
 with Yosys and runs ``fatal_latency_l0`` in the top-level testbench, with the
@@ -730,14 +732,27 @@ that ``err_out_n_o``, ``irq_o``, ``rst_req_o``, ``rb_req_o``,
 ``pair_isolate_o``, ``pready`` and ``pslverr`` are known in reset and on each
 of the 64 cycles after it, with the pin asserted.
 
+Layout check
+============
+
+``syn/pnr_check.tcl`` reads the routed design with its extracted
+parasitics and fails on an unrouted net, a router violation, a missing
+report, an input without a delay, an unconstrained endpoint, or negative
+setup or hold slack at either corner. Until this release it took the first
+path that the timer returned for each corner and check instead of the worst,
+so the min build's figures given for release 1.1 (+1,215.7 ps setup at WC and
++57.6 ps hold at BC) were not the worst paths. Rerun on the same routed
+design, the corrected check gives +539.1 ps setup at WC and +29.9 ps hold at
+BC, and still passes.
+
 Continuous integration
 ======================
 
 ``.ci/run`` runs ``make ci``, which is lint, elab, test, coverage, formal
 and mutants, for both blocks. On a clean clone with 8 cores and an empty
-``HOME`` it took 1,308 s, with 341 results passed and none failed, coverage
-met, 21 of 21 proofs, and 30 of 30 mutants in each block's table, while no
-other job ran.
+``HOME`` it took 1,661 s, with 380 results passed and none failed, coverage
+met for both blocks, 35 of 35 proofs, and 30 of 30 mutants in each block's
+table, while no other job ran.
 
 Measured results
 ================
@@ -796,15 +811,16 @@ Lockstep comparator
 
 jf_lsc is verified at its own top level against one transaction-level
 reference model, written from its interface specification alone, with a
-testbench of its own for the bus unit, assertion checkers bound to the
-recovery controller and the safe state, an end-to-end level with the real
+testbench of its own for the bus unit, assertion checkers bound to the bus
+unit, the recovery controller and the safe state, an end-to-end level with the real
 Jackfish-FCU, and a check of its C register header. Its tests run in
 ``make test`` on the min, default and max builds of the specification.
 
 Testbench
 ---------
 
-``dv/lsc/tb/jf_lsc_tb_top.sv`` instantiates ``jf_lsc`` with these models:
+``dv/lsc/tb/jf_lsc_tb_top.sv`` and the end-to-end top both include
+``dv/lsc/tb/jf_lsc_env.svh``, which instantiates ``jf_lsc`` with these models:
 
 .. list-table::
    :header-rows: 1
@@ -835,7 +851,11 @@ beat, committed retire, ``rb_ack_o`` edge and register value. A checker on the
 system port fails on any write or device read that reaches it before its
 request was checked clean and its retire committed, or twice. Every program
 test ends with the pair's registers and memory compared with a run of the
-interpreter alone. The ``+BREAK=`` option makes one prediction wrong on
+interpreter alone. Tests that flip a safe-state code word, the PC's code word,
+the state parity bit or a store queue parity bit (the flops of the
+specification's test access table) tell the model, which predicts every
+correction, ``ECC_CORRECTED`` count and event, scrub write-back and its
+cancellation, and the fatal cause with its exact edge. The ``+BREAK=`` option makes one prediction wrong on
 purpose, and every test was seen to fail under at least one setting.
 
 The bus unit's own testbench (``dv/lsc/unit/bus/jf_lsc_bus_tb.sv``) drives
@@ -883,10 +903,29 @@ Tests
    * - ``isolate``, ``isolate_during_restore``
      - isolation in every state, including RESTORE
    * - ``mismatch_on_rb_req_edge``, ``scrub_commit_race``,
-       ``store_full_same_word``
-     - the collisions of the specification
+       ``store_full_same_word``, ``syndrome_clear_capture``
+     - the collisions of the specification, with every system port accept
+       edge of the full queue predicted
+   * - ``isolate_states``
+     - isolation from every state, and ``rb_req_i`` ignored in STOPPED and
+       ISOLATED
+   * - ``ecc_scrub_correct``, ``ecc_restore_correct``, ``ecc_pc_correct``,
+       ``ecc_scrub_cancel``
+     - single-bit flips corrected by the scrub, a restore read and the PC's
+       own decode, counted, and a scrub write-back cancelled by a commit to
+       the same word and to another word on the next edge
+   * - ``ecc_scrub_fatal``, ``ecc_restore_fatal``, ``ecc_pc_fatal``,
+       ``queue_parity_fatal``, ``state_parity_fatal``,
+       ``replay_address_fatal``, ``fatal_while_isolated``
+     - every fatal cause at its exact edge: two-bit flips, a store queue
+       parity error in RUN, DRAIN and ISOLATED with the write kept off the
+       port, a state parity error in every state, a device read after a
+       restart at another address, and a cause while ISOLATED that is
+       recorded but changes no state
    * - ``throughput_writes``, ``throughput_reads``
-     - write and read rates under random backpressure
+     - write, read and alternating rates with the system always ready and
+       under random backpressure, each against a target derived from the
+       parameters
    * - ``reset_alone``, ``reset_mid_traffic``, ``reset_first_cycle``,
        ``fcu_reset_alone``
      - each reset alone, in mid-traffic and with an access in the first
@@ -910,9 +949,116 @@ are proved equivalent with eqy (``dv/mutants/lsc_reqbuf.eqy``,
 the unit compared, k-induction of depth 2, at the smallest sizes). None is
 waived.
 
-Not yet in place
+Coverage of jf_lsc
+------------------
+
+``make coverage`` reports jf_lsc apart from Jackfish-FCU, from the jf_lsc
+top-level runs on the min and default builds and the bus unit testbench's
+three runs, over every file of ``rtl/jf_lsc.f`` (the leaves shared with
+Jackfish-FCU count in both blocks). Each block needs 90% of its lines and
+branches and every one of its cover points. jf_lsc's cover points are in
+``dv/lsc/checkers/jf_lsc_cover_points.sv``: every state entered, every
+transition of the specification, every fatal cause recorded, the replay
+answering a device read, the zero hold, a scrub write-back cancelled both
+ways, a full queue with and without a write waiting, a same-word hold, with a
+full queue too, a stray system response and a syndrome clear on a capture
+edge. Three points are excluded in ``dv/coverage/lsc_exclusions.list``, each
+with its reason, and the report and annotated sources go to
+``build/lsc_coverage``. The end-to-end level is not counted, because the
+points the counted runs miss need upsets or a wrap of the cycle counter, which
+its tests do not drive. The max build is not counted either: with counters it
+added no point and took a third longer to build.
+
+Proofs of jf_lsc
 ----------------
 
-jf_lsc's RTL is not counted by ``make coverage``, has no proofs in
-``make formal``, and has not been synthesized or laid out. These are listed
-in ``doc/known_issues.rst``.
+``make formal`` runs these SymbiYosys tasks for jf_lsc. Each property is
+written once, in a checker under ``dv/lsc/checkers`` that the jf_lsc
+testbench binds in Verilator and the formal harness reads, and the harness
+holds the assumptions, each naming the rule of the specification it stands
+for.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - sizes
+     - what is proved
+   * - ``jf_lsc_bus.sby`` ``prove1``, ``prove2``, ``reset1``, ``reset2``
+     - ``STORE_DEPTH`` 4, ``LAG`` 1, ``MAX_READS`` 1 and 2
+     - writes reach the system port in order, exactly once, never skipped
+       and only after their check and release, tracked by tag from the
+       unit's own check and commit inputs. Device reads issue only after
+       their check, behind every older write, alone and once. Unbounded by
+       k-induction of depth 3, with reset in the first step or at any step
+   * - ``jf_lsc_bus.sby`` ``bmc``, ``cover``
+     - as above, ``MAX_READS`` 2
+     - the port properties without the induction invariants to depth 16,
+       and a full queue, a released write issued, a drop by a stop, a device
+       read issued and one answered from the replay, reached within 24 steps
+   * - ``jf_lsc_ckpt.sby`` ``code``, ``cover``
+     - one word
+     - the safe state's encoder and decoder equal the checker's own code
+       functions for every word
+   * - ``jf_lsc_ctrl.sby`` ``prove``, ``reset``, ``upset``
+     - ``STATE_WORDS`` 16, the comparator, bus unit and register file free
+     - the safe state and its PC change only by the commit of a clean check
+       or the start-up pass, a scrub write-back only writes back the value
+       it read, FAILED is left only by reset and ISOLATED only by reset or a
+       state parity error, the transition table and outputs, and the restore
+       time of exactly ``D + SW + 3`` from FROZEN and ``D + SW + 4`` from
+       RUN. Unbounded by k-induction of depth 4, with reset in the first
+       step, at any step, and with the state parity bit free on every cycle
+   * - ``jf_lsc_ctrl.sby`` ``bound``, ``reach``, ``cover``
+     - as above
+     - with ``rb_req_i`` held until ``rb_ack_o``, no isolation, no fatal cause
+       and the bus idle within 4 cycles of DRAIN, ACKED follows within
+       ``4 + SW + 3`` cycles from FROZEN (one more from RUN), by k-induction
+       of depth 4, and it is reached with the longest drain, every state is
+       reached and a scrub write-back is cancelled, within 50 steps
+
+The proofs of the recovery controller replace the safe state's encoders
+and decoders by the checker's code functions, which the ``code`` task proves
+equal. The end-to-end level does not bind the checkers.
+
+Synthesis and layout of jf_lsc
+------------------------------
+
+``make synth-lsc`` and ``make pnr-lsc`` take jf_lsc's default build
+through the same ASAP7 flow as Jackfish-FCU, with its own configuration
+(``syn/lsc/config.mk``) and constraints (``syn/lsc/constraints.sdc``) at
+800 MHz. The cores, the system bus and the APB host sit on jf_lsc's clock
+tree, so their port delays are given from the clock at one of jf_lsc's flops
+(``-reference_pin``). ``rb_req_i``, ``pair_isolate_i`` and ``rst_n`` are
+asynchronous and carry no hold check. The synthesis check also requires the
+two compare input registers, M's delayed copy and C's, to survive with equal
+flop counts. The first layout attempt timed every port from the clock pin,
+and clock tree synthesis stopped when hold repair reached its buffer limit
+on the direct paths from the core inputs to their flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - ``make synth-lsc``
+     - ``make pnr-lsc``
+   * - worst setup slack, WC
+     - +180.2 ps (ideal clock)
+     - +48.8 ps
+   * - worst hold slack, BC
+     - +15.0 ps (ideal clock)
+     - +10.6 ps (+6.9 ps at WC)
+   * - cells
+     - 21,618, with 4,336 flops
+     - 25,667 without fill, with 1,469 repair buffers
+   * - area
+     - 3,240 um2
+     - 3,524 um2, 44% utilization
+   * - routing
+     -
+     - every net routed, 0 router violations
+
+Both ran on the RTL of this release. Detailed routing took 59 minutes on 4
+threads at 8.5 GB peak. After routing, the worst setup path runs from the
+check register into a safe-state word (the commit write), and the worst hold
+path from a core output into the first stage of the delay line.

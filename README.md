@@ -16,10 +16,11 @@ lines and one pair's rollback handshake.
 
 This is release 1.1 of Jackfish-FCU. It adds two-chain synchronizers on
 every fault line and acknowledge and rules for every parity live time and the
-unused pair state code, and its min build passes `make pnr`. jf_lsc is in its
-first version and is not part of the release: it is tested at its own top
-level and end to end with Jackfish-FCU, but it has not been synthesized or
-laid out. The open items are in `doc/known_issues.rst`.
+unused pair state code, and its min build passes `make pnr-fcu`. jf_lsc is
+not part of the release. It is tested at its own top level and end to end
+with Jackfish-FCU, counted by `make coverage`, proved in `make formal`, and
+its default build is synthesized and laid out at 800 MHz. The open items are
+in `doc/known_issues.rst`.
 
 ```
  fault_i ──► jf_input ──► jf_policy ──┬─────────────────► jf_core ──► err_out_n_o
@@ -111,11 +112,11 @@ eqy with bitwuzla, and a C compiler. The CI wall time is recorded in
 | `make lint` | Verilator `-Wall` and slang on the min, default and max builds of both blocks |
 | `make elab` | Yosys elaboration of both blocks, no latch, loop, undriven or multiply driven net |
 | `make test` | top-level tests of both blocks on three builds each, jf_lsc with Jackfish-FCU end to end, the log, rollback and jf_lsc bus unit testbenches, the register header checks |
-| `make coverage` | line, branch and cover point coverage of Jackfish-FCU in the runs of `make test` |
-| `make formal` | SymbiYosys proofs of Jackfish-FCU's core, rollback, log, input and policy units at small sizes |
+| `make coverage` | line, branch and cover point coverage of each block in the runs of `make test` |
+| `make formal` | SymbiYosys proofs of Jackfish-FCU's core, rollback, log, input and policy units and of jf_lsc's bus unit, recovery control and safe state at small sizes |
 | `make mutants` | the 30 deliberate one-line bugs of each block (`dv/mutants/mutants.tsv`, `dv/mutants/lsc_mutants.tsv`), each against its test or eqy proof |
-| `make synth` | ASAP7 synthesis of Jackfish-FCU's default build, area per unit and worst paths (outside CI) |
-| `make pnr` | layout of Jackfish-FCU at 32 lines, 8 pairs and log depth 32, or at the min build with `PARAMS_pnr="NUM_FAULTS=16 NUM_PAIRS=1 LOG_DEPTH=8"` (outside CI) |
+| `make synth` | `synth-fcu` and `synth-lsc`: ASAP7 synthesis of each block's default build, area per unit and worst paths (outside CI) |
+| `make pnr` | `pnr-fcu`, layout of Jackfish-FCU at 32 lines, 8 pairs and log depth 32, or at the min build with `PARAMS_pnr="NUM_FAULTS=16 NUM_PAIRS=1 LOG_DEPTH=8"`, and `pnr-lsc`, layout of jf_lsc's default build (outside CI) |
 | `make gl-test`, `make gl-reset` | `fatal_latency_l0` on the synthesized netlist of the layout build, and that netlist leaving reset from X in Icarus (outside CI) |
 | `make campaign`, `make campaign-long` | 2,000 area-weighted single upsets on the default build, upset durations Weibull with shape 0.8 and a scale of one and four clock periods (outside CI) |
 
@@ -139,11 +140,11 @@ Jackfish-FCU:
 | upsets masked or reported, durations four times longer | | 99.95% (the same miss), scale of four clock periods, as a sensitivity figure | `make campaign-long` |
 | line and branch coverage of Jackfish-FCU's `rtl/` | 90% each | 100.0% of lines, 100.0% of branches (1 point excluded), 42 of 42 cover points | `make coverage` |
 | mutants killed or proved equivalent | 30 | 30 of 30: 27 killed by their tests, 3 proved equivalent with eqy, none waived | `make mutants` |
-| proofs | | 21 of 21 tasks pass | `make formal` |
-| clock, default build, slow corner | 480 MHz | worst setup slack +234.7 ps at WC and hold slack +30.8 ps at BC, ideal clock, before placement | `make synth` |
-| size, default build | | 140,194 cells, 16,036 flops, 18,291 um2 (synthesized with `-noabc`) | `make synth` |
-| layout, min build (16 lines, 1 pair, log 8) | every net routed, no DRC, no negative slack at WC and BC | every net routed, 0 router DRC violations, worst setup slack +1,215.7 ps at WC, worst hold slack +57.6 ps at BC, 25,635 cells (without fill), 3,281 um2, 43% utilization | `make pnr PARAMS_pnr="NUM_FAULTS=16 NUM_PAIRS=1 LOG_DEPTH=8"` |
-| layout, 32 lines, 8 pairs, log 32 | the same | not completed: detailed routing ran out of memory. Best figures: 47,506 cells, no global-route overflow, +185.6 ps worst setup slack at WC after global routing, see `doc/known_issues.rst` | `make pnr` |
+| proofs | | 21 of 21 of Jackfish-FCU's tasks pass | `make formal` |
+| clock, default build, slow corner | 480 MHz | worst setup slack +234.7 ps at WC and hold slack +30.8 ps at BC, ideal clock, before placement | `make synth-fcu` |
+| size, default build | | 140,194 cells, 16,036 flops, 18,291 um2 (synthesized with `-noabc`) | `make synth-fcu` |
+| layout, min build (16 lines, 1 pair, log 8) | every net routed, no DRC, no negative slack at WC and BC | every net routed, 0 router DRC violations, worst setup slack +539.1 ps at WC, worst hold slack +29.9 ps at BC (and +61.5 ps at WC), 25,635 cells (without fill), 3,281 um2, 43% utilization | `make pnr-fcu PARAMS_pnr="NUM_FAULTS=16 NUM_PAIRS=1 LOG_DEPTH=8"` |
+| layout, 32 lines, 8 pairs, log 32 | the same | not completed: detailed routing ran out of memory. Best figures: 47,506 cells, no global-route overflow, +185.6 ps worst setup slack at WC after global routing, see `doc/known_issues.rst` | `make pnr-fcu` |
 | reset from X on the netlist | every control output known | every one known in reset and for 64 cycles after it, starting from X, on the routed min build's netlist | `make gl-reset` |
 
 jf_lsc:
@@ -154,7 +155,11 @@ jf_lsc:
 | commit | no unchecked, early or repeated write or device read at the system port | none in any test, checked on every request by the system-port checker | `make test` |
 | recovery | final registers and memory of a fault-free run after any single fault | equal after every injected register, output and retire fault, and through every retry to isolation with Jackfish-FCU | `make test`, `lsc_recovery_*`, `lsc_e2e_*` |
 | write rate, system always ready | min(1, STORE_DEPTH / (RETIRE_DIST+LAG+3)): 0.667 at min, 1 at default and max | 0.750 at min, 1.000 at default and max | `make test`, `lsc_throughput_writes` |
-| request rate, no same-word hold | one per cycle | 1.000 for read bursts at default and max; 0.909 (default) and 0.923 (max) for alternating reads and writes, see `doc/known_issues.rst` | `make test`, `lsc_throughput_reads` |
+| request rate, no same-word hold | one per cycle | 1.000 for read bursts and for alternating reads and writes at default and max. At min, `MAX_READS` 1 bounds reads to one per read latency plus one cycle: 0.333 for read bursts and 0.667 alternating, at latency 2 | `make test`, `lsc_throughput_reads` |
 | restore time, idle bus | D + STATE_WORDS + 3 from FROZEN, D = 1 | 20, 44 and 68 cycles at 16, 40 and 64 words, exact | `make test`, `lsc_restore_time` |
 | mutants killed or proved equivalent | 30 | 30 of 30: 27 killed by their tests, 3 proved equivalent with eqy, none waived | `make mutants` |
-| clock | 800 MHz | not measured, no synthesis yet | |
+| clock, default build, slow corner | 800 MHz | worst setup slack +180.2 ps at WC and hold slack +15.0 ps at BC, ideal clock, before placement, both compare input registers kept (224 flops each) | `make synth` (`synth-lsc`) |
+| size, default build | | 21,618 cells, 4,336 flops, 3,240 um2 (synthesized with `-noabc`) | `make synth` (`synth-lsc`) |
+| layout, default build | every net routed, no DRC, no negative slack at WC and BC | every net routed, 0 router DRC violations, worst setup slack +48.8 ps at WC and +371.4 ps at BC, worst hold slack +10.6 ps at BC and +6.9 ps at WC, 25,667 cells (without fill), 3,524 um2, 44% utilization | `make pnr` (`pnr-lsc`) |
+| line and branch coverage of jf_lsc's `rtl/` | 90% each | 100.0% of lines (108 of 108), 98.4% of branches (187 of 190, 3 points excluded with reasons), 44 of 44 cover points | `make coverage` |
+| proofs | | 14 of 14 of jf_lsc's tasks pass: store queue order, once-only and check-before-issue, safe state changed only by clean commits, exact restore time and bounded recovery, final states left only by reset, at small sizes | `make formal` |
