@@ -1,0 +1,4 @@
+jf_lbist_seq_checker.sv
+jf_lbist_seq_bind.sv
+jf_lbist_ctrl_checker.sv
+jf_lbist_ctrl_bind.sv
