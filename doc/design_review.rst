@@ -346,3 +346,83 @@ to ``dv/lsc/tests.list`` (run as ``lsc_<name>``) and ``dv/lsc/e2e/tests.list``.
      - The write rate is ``min(1, STORE_DEPTH / (RETIRE_DIST + LAG + 3))``,
        stated per build. The default build sustains one write per cycle.
      - ``throughput_writes`` on every build
+
+Logic BIST controller
+=====================
+
+The plan of jf_lbist was reviewed before its design started, together with
+the two-chain reset synchronizer that it shares. Test names refer to
+``dv/lbist/tests.list`` (run as ``lbist_<name>``). Every jf_lbist test also
+runs the checkers on the CUT interface and the unit checkers of the
+sequencer and the session control.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - LB-1
+     - The scan-out register sampled one cycle after each shift pulse. After
+       a capture the last flop's response had already moved on, so the last
+       flop of every chain was never compacted, and at ``CHAIN_LEN`` 1 every
+       sample was a PRPG bit and no functional fault could fail. A model
+       written from the same rule would agree and hide it.
+     - high
+     - The scan-out register samples on the edge of each shift pulse, before
+       the chain moves, and the MISR takes the word one cycle later. The
+       scan-out paths have at least two cycles.
+     - ``lb1_last_flop`` (a stuck-at fault on the last flop of a chain and
+       on a capture net seen only by it, at ``CHAIN_LEN`` 1 and 2),
+       ``detect_scan_paths``
+   * - LB-2
+     - Scan enable rose at the end of the settle after capture, so at
+       ``SE_SETTLE`` 8 and ``SHIFT_DIV`` 2 it was stable for two cycles
+       before the first shift pulse instead of eight. SETUP did not set it
+       before the first load.
+     - high
+     - Scan enable rises at the start of SETUP and of the settle after
+       capture. No CUT pulse comes within ``SE_SETTLE`` edges of a change of
+       scan enable, test mode or isolation, and SETUP's settle is part of
+       the test-time formula.
+     - ``lb2_scan_enable_settle`` at ``SE_SETTLE`` 1 and 15 and
+       ``SHIFT_DIV`` 2, the CUT-interface checker in every test, and the
+       sequencer's settle assertion
+   * - LB-3
+     - A timeout lowered ``test_req_o`` just after the system had
+       acknowledged. A START soon after found the acknowledge still high,
+       entered SETUP and scanned a core that the system had returned to
+       service. A START right after a reset of jf_lbist in mid-session did
+       the same.
+     - high
+     - ``test_req_o`` rises only after the held acknowledge is seen low, and
+       ``QUIESCE_TIMEOUT`` covers that wait too. After reset it also waits
+       for the CUT's hand-back.
+     - ``lb3_ack_after_timeout``, ``lb3_start_after_reset``
+   * - LB-4
+     - ``CTRL.ABORT`` or a configuration parity error while REQUEST waited
+       for the acknowledge gated the clock and reset a core that was never
+       handed over. An abort in RELEASE did the same after isolation was
+       cleared.
+     - high
+     - An abort or internal fault in REQUEST ends like a timeout and never
+       touches the CUT. In COMPARE it only changes the outcome to ABORTED,
+       and in RESET and RELEASE an abort has no effect and an internal fault
+       only raises ``error_o``.
+     - ``lb4_abort_states``, ``lb4_parity_states`` (each state, checking
+       the CUT clock, reset and isolation), ``ack_drop_states``,
+       ``state_parity_states``
+   * - LB-5
+     - A reset of jf_lbist in TEST dropped isolation at once while the CUT
+       still held scan data, so the system could take a random write from
+       the CUT on the first edge.
+     - medium
+     - ``cut_iso_o`` is high in reset and falls only after the CUT has been
+       held in reset with its clock running, before ``cut_rst_n_o`` rises.
+       The hand-back after reset is the one at the end of a session.
+     - ``lb5_reset_states`` (a reset in every session state, with the
+       checker that no CUT output is unclamped while the CUT holds scan
+       data), ``reset_mid_shift``, ``reset_mid_capture``

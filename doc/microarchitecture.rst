@@ -939,3 +939,259 @@ flops.
      - 17, 17, 17
      - none
      - a false or lost interrupt
+
+Logic BIST controller
+=====================
+
+``jf_lbist`` is the third top level, with its own file list
+``rtl/jf_lbist.f``. The session control owns the handshake with the system,
+the CUT's isolation, test mode and reset, and the hand-back of the CUT. The
+sequencer runs the shift and capture phases inside TEST and drives the CUT
+clock enable and scan enable together with the step, sample and compaction
+enables of the PRPG and the MISR. Every unit runs on ``clk`` at 800 MHz and
+is reset by the two-chain reset synchronizer. The register file holds the
+configuration and status.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - module
+     - contents
+   * - session control
+     - ``jf_lbist_ctrl``
+     - state register and its parity, ``jf_ack_sync`` of ``test_ack_i``,
+       request timer, period timer, hand-back phase and count, CUT control
+       flops, outcome, fault levels, internal faults
+   * - sequencer
+     - ``jf_lbist_seq``
+     - phase register, window and settle count, pulse count of the load,
+       pattern count, output flops
+   * - pattern generator
+     - ``jf_lbist_prpg``
+     - 32-bit LFSR, phase shifter, scan-in register
+   * - signature register
+     - ``jf_lbist_misr``
+     - scan-out register, chain mask, MISR, registered compare
+   * - register file
+     - ``jf_lbist_regs``
+     - APB4 slave, configuration with parity and lock, counters, events,
+       interrupt
+   * - clock gate
+     - ``jf_clock_gate``
+     - latch-based gate of ``cut_clk_o``, mapped to the platform's
+       integrated clock gate in synthesis
+
+``jf_lbist`` shares ``jf_sync``, ``jf_ack_sync`` and ``jf_reset_sync`` with
+the other blocks. It has no RAM. Widths, state and phase codes, outcomes,
+internal faults and events are localparams in ``rtl/include/jf_lbist_defs.vh``,
+register offsets and fields in ``rtl/include/jf_lbist_regmap.vh``, and the
+phase shifter's table is generated into ``rtl/include/jf_lbist_phase.vh``.
+
+Session control
+---------------
+
+The next state is computed from the registered state, the held acknowledge,
+the command pulses of the register file, the period timer and the sequencer's
+done flag. Every CUT control output (``cut_iso_o``, ``cut_test_mode_o``,
+``cut_rst_n_o``, ``test_req_o`` and the gate enable flop) is a flop loaded from
+the next state, so each changes on the edge the state changes and never
+glitches. The sequencer's start and stop are decoded from the next state in
+the cycle before, so the sequencer's own flops turn on SETUP's entry edge.
+
+The hand-back is a small phase register beside the state, with a 5-bit count:
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase
+     - CUT clock
+     - ``cut_iso_o``
+     - ``cut_rst_n_o``
+     - length
+   * - SETTLE
+     - off
+     - 1
+     - 0
+     - ``SE_SETTLE``
+   * - HOLD
+     - on
+     - 1
+     - 0
+     - 16
+   * - UNCLAMP
+     - off
+     - 0
+     - 0
+     - ``SE_SETTLE``, or 15 after reset
+   * - OFF
+     - on outside SETUP to COMPARE
+     - by state
+     - 1
+     -
+
+RESET starts the phase at SETTLE, and the end of HOLD moves RESET to RELEASE.
+The phase resets to HOLD with a count of 16, which gives the outputs the
+levels that reset requires, and then runs to OFF while the state is IDLE.
+REQUEST raises ``test_req_o`` only in phase OFF. The CUT clock enable is the
+OR of the control's gate flop and the sequencer's pulse flop, and the clock
+gate's latch takes it while ``clk`` is low.
+
+The request timer counts up from 1 on REQUEST's entry edge and is compared
+with the live ``QUIESCE_TIMEOUT``, so a write that lands on the entry edge
+applies. The period timer counts down from ``PERIOD``. The compare with one
+is taken a cycle ahead from the compare with two, so the 32-bit decrement and
+the compare sit on separate paths. The expiry is the AND of two flops.
+
+A state fault cannot trust the state, so the control decides from
+``cut_iso_o``: with isolation high the CUT may hold scan data and is handed
+back through RESET, and otherwise the state returns to IDLE.
+
+Sequencer
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase
+     - length
+     - CUT clock enable
+     - scan enable
+   * - SETUP
+     - ``SE_SETTLE``
+     - 0
+     - 1
+   * - SHIFT
+     - ``CHAIN_LEN`` windows of ``SHIFT_DIV`` cycles
+     - first cycle of each window
+     - 1
+   * - SETTLE_CAPTURE
+     - ``SE_SETTLE``
+     - 0
+     - 0
+   * - CAPTURE
+     - ``CAPTURE_PULSES``
+     - every cycle
+     - 0
+   * - SETTLE_SHIFT
+     - ``SE_SETTLE``
+     - 0
+     - 1
+   * - DONE
+     - until stop
+     - 0
+     - 1
+
+A 5-bit count runs down through each window, settle and capture. The load's
+remaining pulses and the pattern count are separate counters. Whether the
+current load is the final unload is registered from the pattern count a cycle
+after the count changes, which is at least a settle before the load ends.
+Scan enable is a flop loaded from the next phase and drives
+``cut_scan_en_o`` directly.
+
+The scan pipeline of one shift pulse, with ``w`` the first cycle of its
+window:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle or edge
+     - action
+   * - cycle ``w``
+     - clock enable and sample enable high
+   * - edge ``w + 1``
+     - CUT pulse, the chains move, the scan-out register takes the last
+       flops
+   * - cycle ``w + 1``
+     - PRPG step enable, and the compaction enable in an unload
+   * - edge ``w + 2``
+     - PRPG and scan-in register take the next state, MISR takes the masked
+       word
+   * - edge ``w + D``
+     - next window
+
+Because ``SHIFT_DIV`` is at least 2, the last word of the final unload is in
+the MISR by the end of its window, and the done flag is decoded in that
+window's last cycle. The flag is also high whenever the phase is not one of
+the running phases, which the control reads only in TEST. The MISR's compare is registered, so COMPARE reads it in
+its second cycle.
+
+Pattern generator and signature register
+----------------------------------------
+
+``jf_lbist_prpg`` loads the PRPG state and the scan-in register on the same
+edge, the state with the seed or its Galois step and the scan-in register with
+the phase shifter applied to that next state, so the scan-in register always
+shows the phase of the current state. A load wins over a step. Each chain's
+phase is an XOR of three taps from the generated table, two gate levels.
+
+``jf_lbist_misr`` takes ``cut_scan_out_i`` into the scan-out register on the
+edge of each shift pulse and compacts the masked word one edge later. The
+clear wins over a compaction. The compare with ``SIGNATURE`` is a register, so
+the 32-bit or 64-bit equality stays off the control's paths.
+
+Register file and clock gate
+----------------------------
+
+``jf_lbist_regs`` is built like the other blocks' register files. A write is
+judged in the cycle before its setup edge and takes effect one edge after it,
+and a read has one wait state. Configuration writes are refused while the
+control's busy term is high, which includes the cycle in which a start is
+accepted. Every configuration word carries an even parity bit written with
+it, and the registered result of the check goes to the control as an internal
+fault.
+
+``jf_clock_gate`` is a latch open while ``clk`` is low followed by an AND with
+``clk``, which simulation, lint and the elaboration check see. The elaboration
+check allows exactly this one latch. With ``OPENROAD_CLKGATE`` defined the
+wrapper instantiates the flow's ``OPENROAD_CLKGATE`` cell instead, which the
+platform maps to ``ICGx1_ASAP7_75t_R``. Synthesis must define the macro and
+find exactly one ICG cell in the netlist, because a latch and an AND gate from
+standard cells are not timed as a clock gate.
+
+Timing
+------
+
+At 800 MHz the period is 1.25 ns. The widest adders are the 32-bit period
+decrement and the 24-bit request timer increment, each alone between flops.
+The compares of the period timer, of the final load and of the MISR with
+``SIGNATURE`` are registered a cycle ahead or behind, which costs the second
+cycle of COMPARE and nothing else. Two compares stay in the next-state logic:
+the 24-bit request timer against ``QUIESCE_TIMEOUT`` and the zero test of the
+load's pulse count (up to 12 bits). Synthesis has not yet been run on
+jf_lbist, so these paths are not backed by a timing report.
+
+Protection
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - protection
+     - effect of an upset
+   * - session state
+     - parity, checked every cycle
+     - internal fault, the session is aborted
+   * - configuration
+     - one parity bit per register, checked every cycle
+     - internal fault, the session is aborted
+   * - ``test_ack_i`` synchronizer
+     - two chains and held copies
+     - internal fault when they differ, an edge is only ever late
+   * - reset synchronizer
+     - two chains
+     - internal fault when they differ, no reset from one chain
+   * - PRPG, MISR, scan registers, sequencer counts
+     - none
+     - a different signature, so FAIL, which is safe
+   * - sequencer phase
+     - none
+     - a phase that is not running reads as done, so TEST ends and the
+       incomplete signature fails the compare
+   * - hand-back phase and CUT control flops
+     - none
+     - a CUT clamped, reset or clocked for longer or shorter than specified
