@@ -107,6 +107,13 @@ UNIT_CONFIGS_lsc_bus := min default max
 UNIT_PARAMS_lsc_bus_min := STORE_DEPTH=4 MAX_READS=1 LAG=1 RETIRE_DIST=2
 UNIT_PARAMS_lsc_bus_default := STORE_DEPTH=8 MAX_READS=4 LAG=2 RETIRE_DIST=2
 UNIT_PARAMS_lsc_bus_max := STORE_DEPTH=16 MAX_READS=8 LAG=4 RETIRE_DIST=2
+UNITS += lbist_data
+UNIT_DIR_lbist_data := dv/lbist/unit/data
+UNIT_TOP_lbist_data := jf_lbist_data_tb
+UNIT_CONFIGS_lbist_data := min default max
+UNIT_PARAMS_lbist_data_min := NUM_CHAINS=8 CHAIN_LEN_W=6 PATTERN_W=8
+UNIT_PARAMS_lbist_data_default := NUM_CHAINS=32 CHAIN_LEN_W=10 PATTERN_W=20
+UNIT_PARAMS_lbist_data_max := NUM_CHAINS=64 CHAIN_LEN_W=12 PATTERN_W=24
 # Units counted by make coverage. The bus unit adds no point to jf_lsc's
 # top-level runs, but its random stimulus at all three sizes must also leave
 # the excluded bus points unhit.
@@ -120,6 +127,9 @@ LSC_HEADER_RESULT := $(RESULTS)/sw/default/lsc_regmap_header.res
 
 ALL_RESULTS := $(TOP_RESULTS) $(UNIT_RESULTS) $(HEADER_RESULT)
 ALL_RESULTS += $(LSC_HEADER_RESULT)
+LBIST_HEADER_RESULT := $(RESULTS)/sw/default/lbist_regmap_header.res
+LBIST_PHASE_RESULT := $(RESULTS)/sw/default/lbist_phase_table.res
+ALL_RESULTS += $(LBIST_HEADER_RESULT) $(LBIST_PHASE_RESULT)
 
 # Turn a command's outcome into one result line. A known failure is run as
 # usual and reported as XFAIL, and one that passes is reported as XPASS.
@@ -148,7 +158,7 @@ test:
 		else echo "FAIL $$(basename $$result .res) $$(basename $$(dirname $$result)) (no result)"; fi; \
 	done > $(RESULTS)/summary.txt; \
 	$(if $(wildcard $(TESTS_LIST)),,echo "FAIL $(TESTS_LIST) is missing" >> $(RESULTS)/summary.txt;) \
-	for list in $(KNOWN_FAILURES) $(LSC_KNOWN_FAILURES); do \
+	for list in $(KNOWN_FAILURES) $(LSC_KNOWN_FAILURES) $(LBIST_KNOWN_FAILURES); do \
 		[ -f $$list ] || continue; \
 		awk -v list=$$list 'NR == FNR { sub(/:$$/, "", $$3); run[$$2 " " $$3] = 1; next } !/^[ \t]*(#|$$)/ && !run[$$1 " " $$2] \
 			{ print "STALE " $$1 " " $$2 ": listed in " list " but not run" }' \
@@ -237,6 +247,29 @@ $(LSC_HEADER_RESULT): $(SIM_SOURCES)
 	echo $$? > $(LSC_SW_OUT)/build.rc
 	@$(call judge,lsc_regmap_header,default,$@,[ "$$(cat $(LSC_SW_OUT)/build.rc)" = 0 ] && [ -s $(LSC_SW_OUT)/rtl.txt ] \
 		&& diff $(LSC_SW_OUT)/rtl.txt $(LSC_SW_OUT)/header.txt > $(LSC_SW_OUT)/diff.txt 2>&1,see $(LSC_SW_OUT))
+
+# logic BIST controller register header against its RTL include files
+LBIST_SW_OUT := $(OUT)/lbist_sw
+$(LBIST_HEADER_RESULT): $(SIM_SOURCES)
+	@rm -rf $(LBIST_SW_OUT)/regmap; mkdir -p $(LBIST_SW_OUT)/regmap $(@D)
+	@echo "build lbist_regmap_header"
+	@{ $(VERILATOR) --binary -j $(SIM_JOBS) -Irtl/include -Mdir $(LBIST_SW_OUT)/regmap -o lbist_regmap_dump \
+		dv/sw/lbist_regmap_dump.sv \
+		&& $(LBIST_SW_OUT)/regmap/lbist_regmap_dump +verilator+quiet | grep -E '^[A-Za-z_][A-Za-z0-9_]*[[:space:]]' | sort > $(LBIST_SW_OUT)/rtl.txt \
+		&& $(CC) -std=c99 -Wall -Wextra -Werror -Isw -o $(LBIST_SW_OUT)/header_dump dv/sw/header_dump.c \
+		&& $(LBIST_SW_OUT)/header_dump lbist | sort > $(LBIST_SW_OUT)/header.txt; } > $(LBIST_SW_OUT)/build.log 2>&1; \
+	echo $$? > $(LBIST_SW_OUT)/build.rc
+	@$(call judge,lbist_regmap_header,default,$@,[ "$$(cat $(LBIST_SW_OUT)/build.rc)" = 0 ] && [ -s $(LBIST_SW_OUT)/rtl.txt ] \
+		&& diff $(LBIST_SW_OUT)/rtl.txt $(LBIST_SW_OUT)/header.txt > $(LBIST_SW_OUT)/diff.txt 2>&1,see $(LBIST_SW_OUT))
+
+# the committed phase shifter table must be what its generator writes
+LBIST_PHASE_OUT := $(OUT)/lbist_phase
+$(LBIST_PHASE_RESULT): rtl/gen/jf_lbist_phase.py rtl/include/jf_lbist_phase.vh
+	@rm -rf $(LBIST_PHASE_OUT); mkdir -p $(LBIST_PHASE_OUT) $(@D)
+	@{ python3 rtl/gen/jf_lbist_phase.py $(LBIST_PHASE_OUT)/jf_lbist_phase.vh \
+		&& diff rtl/include/jf_lbist_phase.vh $(LBIST_PHASE_OUT)/jf_lbist_phase.vh; } > $(LBIST_PHASE_OUT)/run.log 2>&1; \
+	echo $$? > $(LBIST_PHASE_OUT)/run.rc
+	@$(call judge,lbist_phase_table,default,$@,[ "$$(cat $(LBIST_PHASE_OUT)/run.rc)" = 0 ],$(LBIST_PHASE_OUT)/run.log)
 
 # lockstep comparator jf_lsc: lint, elaboration and the top-level tests, one
 # testbench build per shipped build
@@ -359,6 +392,124 @@ $(RESULTS)/lsc_e2e/%.res:
 	@mkdir -p $(@D)
 	@echo "FAIL $(notdir $*) $(patsubst %/,%,$(dir $*)) (no such build)" | tee $@
 
+# logic BIST controller jf_lbist: lint and elaboration of its three builds
+LBIST_TOP := jf_lbist
+LBIST_RTL_F ?= rtl/jf_lbist.f
+LBIST_CONFIGS := min default max
+LBIST_PARAMS_min := NUM_CHAINS=8 CHAIN_LEN_W=6 PATTERN_W=8
+LBIST_PARAMS_default := NUM_CHAINS=32 CHAIN_LEN_W=10 PATTERN_W=20
+LBIST_PARAMS_max := NUM_CHAINS=64 CHAIN_LEN_W=12 PATTERN_W=24
+lbist_gparams = $(addprefix -G,$(LBIST_PARAMS_$(1)))
+
+LBIST_LINT_TARGETS := $(addprefix lint-lbist-,$(LBIST_CONFIGS))
+LBIST_ELAB_TARGETS := $(addprefix elab-lbist-,$(LBIST_CONFIGS))
+.PHONY: lint-lbist elab-lbist $(LBIST_LINT_TARGETS) $(LBIST_ELAB_TARGETS)
+
+lint: lint-lbist
+elab: elab-lbist
+lint-lbist: $(LBIST_LINT_TARGETS)
+elab-lbist: $(LBIST_ELAB_TARGETS)
+
+$(LBIST_LINT_TARGETS): lint-lbist-%:
+	$(VERILATOR) --lint-only -Wall --default-language 1364-2005 --top-module $(LBIST_TOP) $(LINT_WAIVERS) \
+		-F $(LBIST_RTL_F) $(call lbist_gparams,$*)
+	$(SLANG) -q -Wextra -Werror --std 1364-2005 --top $(LBIST_TOP) -F $(LBIST_RTL_F) $(call lbist_gparams,$*)
+	@echo "lint lbist $*: clean"
+
+# The clock gate's latch, open while clk is low, is the one latch allowed.
+# read_slang flattens the design, so it is found by its source file, and
+# exactly one must be there.
+LBIST_ELAB_SCRIPT := hierarchy -check -top $(LBIST_TOP); proc; check -assert -noinit; \
+	select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$_DLATCH_* t:$$_DLATCHSR_* %u %u %u %u \
+		a:src=*/jf_clock_gate.v:* %d; \
+	select -assert-count 1 t:$$dlatch r:EN_POLARITY=0 %i a:src=*/jf_clock_gate.v:* %i; \
+	scc -select; select -assert-none %
+
+$(LBIST_ELAB_TARGETS): elab-lbist-%:
+	@mkdir -p $(OUT)/elab
+	@$(YOSYS) -q -l $(OUT)/elab/lbist_$*.log \
+		-p 'read_slang --top $(LBIST_TOP) -F $(LBIST_RTL_F) $(call lbist_gparams,$*); $(LBIST_ELAB_SCRIPT)' \
+		|| { grep -E '^(Warning|ERROR)' $(OUT)/elab/lbist_$*.log | head -40; echo "elab lbist $*: FAILED, see $(OUT)/elab/lbist_$*.log"; exit 1; }
+	@echo "elab lbist $*: one latch, the clock gate's, and no other latch, combinational loop, undriven or multiply driven net"
+
+# jf_lbist's top-level tests, one testbench build per shipped build, results
+# named lbist_<test> and known failures in their own list
+LBIST_TB_TOP := jf_lbist_tb_top
+LBIST_TESTS_LIST := dv/lbist/tests.list
+LBIST_KNOWN_FAILURES := dv/lbist/known_failures.list
+LBIST_CHECKERS_F := $(wildcard dv/lbist/checkers/checkers.f)
+
+LBIST_TOP_RESULTS := $(shell awk '!/^[ \t]*(\#|$$)/ { n = split($$2, c, ","); \
+	for (i = 1; i <= n; i++) print "$(RESULTS)/lbist/" c[i] "/lbist_" $$1 ".res" }' $(LBIST_TESTS_LIST) 2>/dev/null)
+ALL_RESULTS += $(LBIST_TOP_RESULTS)
+.PHONY: test-lbist
+test-runs: $(LBIST_TOP_RESULTS)
+test-lbist: $(LBIST_TOP_RESULTS)
+
+LBIST_TB_BINARIES := $(foreach config,$(LBIST_CONFIGS),$(OUT)/lbist_tb/$(config)/V$(LBIST_TB_TOP))
+$(LBIST_TB_BINARIES): $(OUT)/lbist_tb/%/V$(LBIST_TB_TOP): $(SIM_SOURCES)
+	@rm -rf $(@D); mkdir -p $(@D)
+	@echo "build lbist tb $*"
+	@$(VERILATOR_SIM) --top-module $(LBIST_TB_TOP) -Mdir $(@D) -F dv/lbist/tb/tb.f -F $(LBIST_RTL_F) \
+		$(addprefix -F ,$(LBIST_CHECKERS_F)) $(call lbist_gparams,$*) > $(@D)/build.log 2>&1 \
+		|| { echo "build lbist tb $*: FAILED, see $(@D)/build.log"; rm -f $@; }
+
+define lbist_top_rules
+$(RESULTS)/lbist/$(1)/lbist_%.res: KNOWN_FAILURES := $(LBIST_KNOWN_FAILURES)
+$(RESULTS)/lbist/$(1)/lbist_%.res: $(OUT)/lbist_tb/$(1)/V$(LBIST_TB_TOP)
+	@mkdir -p $$(@D)
+	@if [ -x $$< ]; then \
+		timeout $(TEST_TIMEOUT) $$< +TEST=$$* $(SIM_ARGS) > $$(@D)/$$*.log 2>&1; \
+		echo $$$$? > $$(@D)/$$*.rc; \
+	else echo "testbench did not build, see $$(<D)/build.log" > $$(@D)/$$*.log; echo 1 > $$(@D)/$$*.rc; fi
+	@$$(call judge,lbist_$$*,$(1),$$@,[ "$$$$(cat $$(@D)/$$*.rc)" = 0 ] && grep -q -x 'PASS $$*' $$(@D)/$$*.log,$$(@D)/$$*.log)
+endef
+$(foreach config,$(LBIST_CONFIGS),$(eval $(call lbist_top_rules,$(config))))
+
+$(RESULTS)/lbist/%.res:
+	@mkdir -p $(@D)
+	@echo "FAIL $(notdir $*) $(patsubst %/,%,$(dir $*)) (no such build)" | tee $@
+
+# jf_lbist end to end with Jackfish-FCU: jf_lbist in its default build beside
+# the FCU build named in dv/lbist/e2e/tests.list, each on its own clock. The
+# synchronizers that both use are compiled once.
+LBIST_E2E_TOP := jf_lbist_e2e_top
+LBIST_E2E_TESTS_LIST := dv/lbist/e2e/tests.list
+LBIST_E2E_CONFIGS := fcu_min
+LBIST_E2E_PARAMS_fcu_min := NUM_FAULTS=16 NUM_PAIRS=1 LOG_DEPTH=8
+LBIST_E2E_FCU_FILES := $(filter-out $(call rtl_list,$(LBIST_RTL_F)),$(call rtl_list,rtl/jf_fcu.f))
+
+LBIST_E2E_RESULTS := $(shell awk '!/^[ \t]*(\#|$$)/ { n = split($$2, c, ","); \
+	for (i = 1; i <= n; i++) print "$(RESULTS)/lbist_e2e/" c[i] "/lbist_" $$1 ".res" }' $(LBIST_E2E_TESTS_LIST) 2>/dev/null)
+ALL_RESULTS += $(LBIST_E2E_RESULTS)
+test-runs: $(LBIST_E2E_RESULTS)
+test-lbist: $(LBIST_E2E_RESULTS)
+
+LBIST_E2E_BINARIES := $(foreach config,$(LBIST_E2E_CONFIGS),$(OUT)/lbist_e2e/$(config)/V$(LBIST_E2E_TOP))
+$(LBIST_E2E_BINARIES): $(OUT)/lbist_e2e/%/V$(LBIST_E2E_TOP): $(SIM_SOURCES)
+	@rm -rf $(@D); mkdir -p $(@D)
+	@echo "build lbist e2e $*"
+	@$(VERILATOR_SIM) --timescale 1ps/1fs --top-module $(LBIST_E2E_TOP) -Mdir $(@D) -F dv/lbist/e2e/e2e.f \
+		-F $(LBIST_RTL_F) $(addprefix -F ,$(LBIST_CHECKERS_F)) $(LBIST_E2E_FCU_FILES) \
+		$(addprefix -G,$(LBIST_E2E_PARAMS_$*)) > $(@D)/build.log 2>&1 \
+		|| { echo "build lbist e2e $*: FAILED, see $(@D)/build.log"; rm -f $@; }
+
+define lbist_e2e_rules
+$(RESULTS)/lbist_e2e/$(1)/lbist_%.res: KNOWN_FAILURES := $(LBIST_KNOWN_FAILURES)
+$(RESULTS)/lbist_e2e/$(1)/lbist_%.res: $(OUT)/lbist_e2e/$(1)/V$(LBIST_E2E_TOP)
+	@mkdir -p $$(@D)
+	@if [ -x $$< ]; then \
+		timeout $(TEST_TIMEOUT) $$< +TEST=$$* $(SIM_ARGS) > $$(@D)/$$*.log 2>&1; \
+		echo $$$$? > $$(@D)/$$*.rc; \
+	else echo "testbench did not build, see $$(<D)/build.log" > $$(@D)/$$*.log; echo 1 > $$(@D)/$$*.rc; fi
+	@$$(call judge,lbist_$$*,$(1),$$@,[ "$$$$(cat $$(@D)/$$*.rc)" = 0 ] && grep -q -x 'PASS $$*' $$(@D)/$$*.log,$$(@D)/$$*.log)
+endef
+$(foreach config,$(LBIST_E2E_CONFIGS),$(eval $(call lbist_e2e_rules,$(config))))
+
+$(RESULTS)/lbist_e2e/%.res:
+	@mkdir -p $(@D)
+	@echo "FAIL $(notdir $*) $(patsubst %/,%,$(dir $*)) (no such build)" | tee $@
+
 # later checks
 
 # RTL line and branch coverage and the test plan's cover points, merged over
@@ -389,6 +540,7 @@ MUTANT_JOBS ?= $(NPROC)
 mutants:
 	@BUILD=$(OUT)/mutants JOBS=$(MUTANT_JOBS) dv/mutants/run.sh
 	@TABLE=dv/mutants/lsc_mutants.tsv BUILD=$(OUT)/mutants-lsc JOBS=$(MUTANT_JOBS) dv/mutants/run.sh
+	@TABLE=dv/mutants/lbist_mutants.tsv BUILD=$(OUT)/mutants-lbist JOBS=$(MUTANT_JOBS) dv/mutants/run.sh
 
 # SymbiYosys proofs at small sizes, see dv/formal
 formal:
