@@ -211,6 +211,7 @@ while IFS= read -r candidate; do
   unit=${unit#jf_}
   case $unit in
     lsc_*) unit=${unit#lsc_} && unit=lsc_${unit%%_*} ;;
+    lbist_*) unit=lbist_${unit#lbist_} ;;
     *) unit=${unit%%_*} ;;
   esac
   printf '%d\t%s\t%s\t%d\t%s\t%s\t%s\t-\n' "$next_id" "$unit" "$file" "$line" "$class" "$old" "$new" >> "$table"

@@ -41,10 +41,16 @@ declare -A params=(
   [lsc_bus/min]="STORE_DEPTH=4 MAX_READS=1 LAG=1 RETIRE_DIST=2"
   [lsc_bus/default]="STORE_DEPTH=8 MAX_READS=4 LAG=2 RETIRE_DIST=2"
   [lsc_bus/max]="STORE_DEPTH=16 MAX_READS=8 LAG=4 RETIRE_DIST=2"
+  [lbist/min]="NUM_CHAINS=8 CHAIN_LEN_W=6 PATTERN_W=8"
+  [lbist/default]="NUM_CHAINS=32 CHAIN_LEN_W=10 PATTERN_W=20"
+  [lbist/max]="NUM_CHAINS=64 CHAIN_LEN_W=12 PATTERN_W=24"
+  [lbist_data/min]="NUM_CHAINS=8 CHAIN_LEN_W=6 PATTERN_W=8"
+  [lbist_data/default]="NUM_CHAINS=32 CHAIN_LEN_W=10 PATTERN_W=20"
+  [lbist_data/max]="NUM_CHAINS=64 CHAIN_LEN_W=12 PATTERN_W=24"
 )
 
 # benches whose tests are named, one per run
-named() { [ "$1" = top ] || [ "$1" = lsc ]; }
+named() { [ "$1" = top ] || [ "$1" = lsc ] || [ "$1" = lbist ]; }
 
 row() { awk -F '\t' -v id="$1" '$1 == id' "$table"; }
 
@@ -66,6 +72,7 @@ top_of() {
   case $1 in
     top) echo jf_tb_top ;;
     lsc) echo jf_lsc_tb_top ;;
+    lbist) echo jf_lbist_tb_top ;;
     *) echo "jf_${1}_tb" ;;
   esac
 }
@@ -75,6 +82,8 @@ sources_of() {
     top) echo -F dv/tb/tb.f -F rtl/jf_fcu.f -F dv/checkers/checkers.f dv/models/fakeregfile_64x64.v ;;
     lsc) echo -F dv/lsc/tb/tb.f -F rtl/jf_lsc.f -F dv/lsc/checkers/checkers.f ;;
     lsc_bus) echo -F dv/lsc/unit/bus/tb.f ;;
+    lbist) echo -F dv/lbist/tb/tb.f -F rtl/jf_lbist.f -F dv/lbist/checkers/checkers.f ;;
+    lbist_data) echo -F dv/lbist/unit/data/tb.f ;;
     *) echo -F "dv/unit/$1/tb.f" ;;
   esac
 }
@@ -278,7 +287,7 @@ done
 
 # unmutated builds first, with a verdict on every test named
 mapfile -t keys < <(for id in "${ids[@]}"; do row "$id"; done |
-  awk -F '\t' '$8 ~ /^(top|log|rollback|lsc|lsc_bus)\// { split($8, part, "/"); print part[1] "/" part[2] }' | sort -u)
+  awk -F '\t' '$8 ~ /^(top|log|rollback|lsc|lsc_bus|lbist|lbist_data)\// { split($8, part, "/"); print part[1] "/" part[2] }' | sort -u)
 given_jobs=${BUILD_JOBS:-}
 if [ ${#keys[@]} -gt 0 ]; then
   export BUILD_JOBS=${given_jobs:-$(share_cores ${#keys[@]})}
