@@ -1062,3 +1062,275 @@ Both ran on the RTL of this release. Detailed routing took 59 minutes on 4
 threads at 8.5 GB peak. After routing, the worst setup path runs from the
 check register into a safe-state word (the commit write), and the worst hold
 path from a core output into the first stage of the delay line.
+
+Logic BIST controller
+=====================
+
+jf_lbist is verified at its own top level against one transaction-level
+reference model, written with the top-level tests from its interface
+specification and its port list alone, and end to end with the real
+Jackfish-FCU. Its tests run in ``make test`` on the min (8 chains, 6, 8),
+default (32, 10, 20) and max (64, 12, 24) builds of the specification, and
+their results are named ``lbist_<test>``. Known failures of jf_lbist are
+listed in ``dv/lbist/known_failures.list``, which is empty.
+
+Testbench
+---------
+
+``dv/lbist/tb/jf_lbist_tb_top.sv`` instantiates ``jf_lbist`` with these
+models:
+
+.. list-table::
+   :header-rows: 1
+
+   * - model
+     - behaviour
+   * - CUT (``jf_lbist_cut.sv``)
+     - ``NUM_CHAINS`` chains of a length set by the test, a scan multiplexer
+       on every flop, a fixed pseudo-random next-state network of three-input
+       gates between the flops, X-source flops, flops with synchronous and
+       with asynchronous reset, functional outputs behind the clamp, and one
+       stuck-at fault at a time on any net
+   * - system (``jf_lbist_system.svh``)
+     - answers ``test_req_o`` after a random delay, never, or drops
+       ``test_ack_i`` after a set number of cycles, and lowers it after
+       ``test_req_o`` falls
+   * - APB host
+     - software, single and back-to-back transfers with random gaps,
+       transfers abandoned on reset
+
+The CUT's gate for flop j of chain i and its three source flops are drawn
+from a fixed hash of (i, j), so capture does real work and the model can
+follow it. Its chains are rings in memory, so that a shift moves no data and
+the longest chain of the max build (4,095 flops on 64 chains) runs in seconds.
+The flops on chains 1 and ``NUM_CHAINS - 2`` at index 1, 4, 7 and so on are
+X sources. They hold random values until the CUT is reset and, when the test
+enables them, capture a random value, so only a mask makes a signature
+predictable. A stuck-at fault can sit on a flop output, a gate output, one
+gate input pin, a chain's scan-in or scan-out, or the scan link into a flop.
+Outside test mode the scan flops hold and a functional counter advances on
+every pulse, and the functional outputs are that counter mixed with the first
+flop of some chains, so scan data left in the CUT shows at its outputs until
+the CUT is reset. The CUT samples its controls at the falling edge of
+``clk`` and again whenever they move while ``clk`` is low, because
+``jf_lbist``'s own asynchronous reset moves them mid-cycle.
+
+The system drives ``test_ack_i`` at falling edges of ``clk``, so the
+synchronizer latency is exact and SETUP follows an acknowledge driven after
+edge m at edge m + 4. It also fails a test when ``test_req_o`` rises while
+the acknowledge is high or when ``cut_test_mode_o`` rises without an
+acknowledge sampled high three edges earlier.
+
+Reference model
+---------------
+
+``dv/lbist/tb/jf_lbist_ref_pkg.sv`` predicts, for the configuration that
+software wrote, the whole session at transaction level: the PRPG, the phase
+shifter (the specification's table, from the committed include file), the
+first load that is not compacted, every capture through the CUT's network,
+every unload with the chain mask, and the MISR. It follows a single stuck-at
+fault along the scan path in closed form, without shifting, and marks every
+value that an X source reaches, so a test fails when an unmasked unknown bit
+would enter a predicted signature. It also holds the register file: reset
+values, the refusal rules with ``pslverr``, write-1-to-clear events, the lock,
+the counters and ``STATUS``. The test time is the specification's formula with
+its two fixed cycles.
+
+Every session that runs to its end is checked at the ports against the
+specification's edges: ``test_req_o`` at W + 1 after the START write, SETUP
+after the acknowledge, every CUT pulse from SETUP to the release of the CUT's
+reset against the specification's list of edges (shift pulses, capture
+pulses, the 16 reset pulses, none elsewhere), every edge of
+``cut_scan_en_o``, the outcome edge, ``fail_o``, the falls of
+``cut_rst_n_o``, ``cut_iso_o`` and ``test_req_o``, the rise of
+``cut_rst_n_o``, and the DONE interrupt at the edge the specification gives
+from the acknowledge's fall. After it ``STATUS``, ``MISR``, ``PATTERN_DONE``,
+the three counters and ``EVENT`` are read against the model, and the event
+clears must drop the fault levels.
+
+CUT interface checker
+---------------------
+
+``dv/lbist/tb/jf_lbist_cut_checker.sv`` watches the CUT's ports in every
+test:
+
+* when ``cut_scan_en_o``, ``cut_test_mode_o`` or ``cut_iso_o`` changes at
+  edge E, no CUT pulse at edges E + 1 to E + ``SE_SETTLE`` (15 after reset);
+* shift pulses of one load exactly ``SHIFT_DIV`` edges apart and
+  ``CHAIN_LEN`` of them, capture pulses on consecutive edges and
+  ``CAPTURE_PULSES`` of them;
+* a pulse on every edge outside a session and while ``jf_lbist`` is in reset;
+* ``cut_iso_o`` high while the CUT holds scan data, that is from the first
+  pulse in test mode or with scan enable high until the CUT's asynchronous
+  reset has been applied and one pulse has taken its synchronous reset.
+
+Tests whose sessions are cut short turn off only the count of pulses per load.
+Nothing is judged before ``rst_n`` has been low once, and the clock in reset
+from the second falling edge of a reset on, because flops that power up with
+the internal reset already low see no reset edge in simulation and take their
+reset value only at the first ``clk`` edge. The unit checkers of
+``dv/lbist/checkers``, bound to ``jf_lbist_ctrl`` and ``jf_lbist_seq``, are
+compiled into the same testbench and the end-to-end level.
+A copy of the testbench with an extra CUT pulse in a settle and with
+isolation dropped in RESET was run once outside the repository, and the
+checker fired in both cases.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it drives and checks
+   * - ``registers``, ``register_rules``
+     - every register against the model after reset and after random
+       writes, unmapped and misaligned addresses, read-only registers, the
+       ``_HI`` words below 64 chains, every out-of-range field, reserved bits,
+       strobes, protection, back-to-back transfers
+   * - ``session_pass``, ``startup_check``
+     - whole sessions, and the specification's start-up check with a wrong
+       ``SIGNATURE``
+   * - ``signature_masks``, ``signature_shift_settle``,
+       ``signature_capture``, ``signature_patterns``,
+       ``signature_chain_len``, ``chain_len_max``
+     - the signature bit-exact with the model for masks (none, all but one,
+       single chains, random), ``SHIFT_DIV`` 2, 7 and 16, ``SE_SETTLE`` 1, 4
+       and 15, ``CAPTURE_PULSES`` 1 to 4, ``PATTERNS`` 1 and 150, and
+       ``CHAIN_LEN`` 1, 2, 5 and the build's largest
+   * - ``mask_x_sources``
+     - X sources enabled, their chains masked
+   * - ``detect_cut_faults``
+     - random stuck-at faults on flop outputs, gate outputs and gate pins,
+       with one and two capture pulses
+   * - ``detect_scan_paths``
+     - both stuck-at faults on every chain's scan-in and scan-out and on
+       every link of a three-flop chain
+   * - ``lb1_last_flop``
+     - LB-1: the last flop's output and its capture net at ``CHAIN_LEN`` 1
+       and 2, on the first and last chain
+   * - ``lb2_scan_enable_settle``
+     - LB-2: ``SE_SETTLE`` 1 and 15 at ``SHIFT_DIV`` 2 and 16
+   * - ``lb3_ack_after_timeout``
+     - LB-3: an acknowledge seen on the timeout edge (the session goes on)
+       and one edge later (timeout, then a START that waits for the
+       acknowledge to fall)
+   * - ``lb3_start_after_reset``
+     - LB-3: a reset in TEST with the acknowledge high and a START written
+       in the first cycle after reset, with the acknowledge falling late and
+       early
+   * - ``lb4_abort_states``, ``lb4_parity_states``, ``ack_drop_states``
+     - LB-4: ``CTRL.ABORT``, a configuration parity error (one bit of
+       ``u_regs.seed_q`` flipped and flipped back) and the acknowledge's fall
+       in REQUEST, SETUP, TEST at mid-shift and mid-capture, COMPARE, RESET,
+       RELEASE and IDLE, with the CUT clock, reset, isolation, ``error_o``,
+       ``INTFAULT`` and the outcome checked
+   * - ``lb5_reset_states``, ``reset_mid_shift``, ``reset_mid_capture``
+     - LB-5: ``rst_n`` in every state, every output's reset level, a CUT
+       pulse on every edge in reset, ``cut_iso_o`` falling at edge 16 and
+       ``cut_rst_n_o`` rising at edge 31, and a session after it
+   * - ``reset_first_cycle``
+     - reset alone in IDLE, a read, a write and a START whose setup edge is
+       edge 0, and a transfer cut by reset
+   * - ``periodic``
+     - requests ``PERIOD`` apart, exact test time of each periodic session,
+       stopping between expiries, and a period shorter than a session whose
+       refused expiries raise ``timeout_o``
+   * - ``timeout``, ``start_during_session``, ``config_during_session``,
+       ``lock``
+     - ``QUIESCE_TIMEOUT`` 50 and 4, a refused START counted as missed,
+       refused configuration writes in every session state, the lock
+   * - ``transparency``
+     - the CUT's functional count equal to the ``clk`` count over IDLE and
+       REQUEST, outputs unclamped and controls at their functional values
+   * - ``collisions``
+     - START and a period expiry on one edge (one session), a ``SEED`` write
+       landing on the edge REQUEST is entered (used by that session) and one
+       judged in the cycle an expiry is accepted (refused), START
+       refused in REQUEST, SETUP, COMPARE, RESET and RELEASE, a write of 1
+       to ``EVENT.FAIL`` on the edge ``fail_o`` is set, and ``CTRL.ABORT`` on
+       the edge the acknowledge is seen high in REQUEST
+   * - ``state_parity_states``
+     - the state parity bit (``u_ctrl.state_parity_q``) flipped in REQUEST,
+       SETUP and TEST at mid-shift and mid-capture, with the exit to IDLE or
+       RESET, ``error_o`` and ``INTFAULT.STATE_PARITY`` checked
+   * - ``sync_faults``
+     - chain a of the acknowledge synchronizer
+       (``u_ctrl.u_ack_sync.u_chain_a``) and of the reset synchronizer
+       (``u_reset_sync.u_chain_a``) forced apart for two cycles, and the
+       acknowledge's held copies apart for one, in IDLE (``error_o`` and
+       ``INTFAULT`` only, no reset) and at mid-shift (abort)
+   * - ``counters_saturate``
+     - 65,540 sessions aborted in REQUEST and then 65,540 refused STARTs,
+       ``RUN_COUNT`` and ``MISSED_COUNT`` held at 0xFFFF (min build only,
+       because the counters are 16 bits at every build)
+   * - ``random_sessions``
+     - random configurations, masks, system delays and faults, and sessions
+       in which the system takes the acknowledge back after a random number
+       of granted cycles (ABORTED when that is seen in SETUP, TEST or
+       COMPARE, PASS otherwise)
+
+A detection test programs the model's fault-free signature, runs the session
+with the fault in the CUT and expects FAIL exactly when the model's faulty
+signature differs. The scan-path and LB-1 tests also require the model to
+predict detection. At the min build a word fills only the eight low bits of
+the MISR, so a session of fewer than 25 unload pulses never reaches its top
+bit and does not exercise its feedback, and most short sessions of the tests
+are of that kind. A copy of the model with a wrong feedback polynomial passed
+``session_pass`` at the min build and failed ``signature_patterns`` and
+``chain_len_max``, which are longer.
+
+End to end with Jackfish-FCU
+----------------------------
+
+``dv/lbist/e2e/jf_lbist_e2e_top.sv`` runs jf_lbist's default build at 800 MHz
+beside Jackfish-FCU's min build on a clock 0.1 to 0.3% off 5/3 of jf_lbist's,
+with a random phase. ``fail_o`` and ``error_o`` drive fatal level-mode lines
+and ``timeout_o`` an interrupt line. The pin is released once after reset.
+``e2e_pass`` runs two passing sessions and expects no pin fall, no FCU
+interrupt and no FCU status bit. ``e2e_fail`` and ``e2e_error`` (a
+configuration parity error) expect ``err_out_n_o`` low exactly 6 FCU edges
+after the FCU edge that first samples the line high, as the Jackfish-FCU
+specification gives for a filter of 0. ``e2e_timeout`` expects the FCU
+interrupt and no pin fall.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - result
+     - measured by
+   * - top-level tests
+     - 103 of 103 pass (34 tests on 3 builds, ``counters_saturate`` on min)
+     - ``make test``
+   * - end-to-end tests
+     - 4 of 4 pass
+     - ``make test``
+   * - signature against the model
+     - bit-exact in every session that reached COMPARE, of 247, 439 and 687
+       sessions started at min, default and max
+     - ``make test``
+   * - test time
+     - 0 cycles off the formula in every session that reached COMPARE
+     - ``make test``
+   * - periodic requests
+     - 300 cycles apart at ``PERIOD`` 300, 0 deviation
+     - ``lbist_periodic``
+   * - scan-in, scan-out and link faults
+     - 64, 256 and 512 injected, every one FAIL
+     - ``lbist_detect_scan_paths``
+   * - other stuck-at faults
+     - FAIL exactly where the model predicts detection (38 of 40, 35 of 40
+       and 30 of 32 predicted detected at min, default and max)
+     - ``lbist_detect_cut_faults``
+   * - fail_o and error_o to err_out_n_o
+     - 6 FCU edges from the first sample
+     - ``lbist_e2e_fail``, ``lbist_e2e_error``
+
+These figures come from one run of ``make test-lbist`` with seed 1. The same
+107 runs also passed with seeds 2 to 14, run outside ``make``, with other
+masks, faults and delays. ``FAIL_COUNT`` was not driven to saturation,
+because that takes 65,535 whole sessions.
