@@ -3,6 +3,7 @@ jf_sync.v
 jf_ack_sync.v
 jf_reset_sync.v
 jf_ram.v
+jf_copy_reg.v
 jf_input.v
 jf_policy.v
 jf_reaction.v

@@ -33,6 +33,8 @@ module jf_fcu #(
 
   // reset and acknowledge synchronizers
   wire                              rst_sync_n;
+  wire                              rst_sync_error;
+  reg                               rst_sync_err_q;
   wire [             NUM_PAIRS-1:0] rb_ack_s;
   wire                              rst_ack_s;
   wire                              err_ack_s;
@@ -127,6 +129,7 @@ module jf_fcu #(
   wire                              int_any;
 
   assign int_live = {
+    rst_sync_err_q,
     ack_sync_err_q,
     int_fault_sync,
     core_vote_err | log_vote_err,
@@ -142,8 +145,15 @@ module jf_fcu #(
   jf_reset_sync u_reset_sync (
       .clk    (clk),
       .rst_n_i(rst_n),
-      .rst_n_o(rst_sync_n)
+      .rst_n_o(rst_sync_n),
+      .error_o(rst_sync_error)
   );
+
+  // reset chain detector
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) rst_sync_err_q <= 1'b0;
+    else rst_sync_err_q <= rst_sync_error;
+  end
 
   jf_ack_sync #(
       .WIDTH(NUM_PAIRS + 2)

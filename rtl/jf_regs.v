@@ -327,7 +327,7 @@ module jf_regs #(
   jf_regs_event u_event (
       .clk                (clk),
       .rst_n              (rst_n),
-      .clear_i            (wr_data[NUM_EVENTS-1:0]),
+      .clear_i            (wr_data[CLEAR_W-1:0]),
       .we_events_i        (we_events),
       .we_intfault_i      (we_intfault),
       .event_en_i         (event_en),

@@ -27,7 +27,7 @@ module jf_regs_event (
 
   input wire clk;
   input wire rst_n;
-  input wire [NUM_EVENTS-1:0] clear_i;
+  input wire [CLEAR_W-1:0] clear_i;
   input wire we_events_i;
   input wire we_intfault_i;
   input wire [NUM_EVENTS-1:0] event_en_i;
@@ -67,7 +67,7 @@ module jf_regs_event (
   assign event_set[EV_RST_TIMEOUT]    = core_rst_timeout_i;
   assign event_set[EV_INTERNAL]       = |int_live_i;
 
-  assign event_clear                  = {NUM_EVENTS{we_events_i}} & clear_i;
+  assign event_clear                  = {NUM_EVENTS{we_events_i}} & clear_i[NUM_EVENTS-1:0];
   assign intfault_clear               = {NUM_INT{we_intfault_i}} & clear_i[NUM_INT-1:0];
 
   // sticky bits, a set wins over a clear

@@ -127,6 +127,7 @@
 #define JF_FCU_INT_VOTE_SHIFT          6u
 #define JF_FCU_INT_FAULT_SYNC_SHIFT    7u
 #define JF_FCU_INT_ACK_SYNC_SHIFT      8u
+#define JF_FCU_INT_RST_SYNC_SHIFT      9u
 #define JF_FCU_INT_MISMATCH            (1u << JF_FCU_INT_MISMATCH_SHIFT)
 #define JF_FCU_INT_CFG_PARITY          (1u << JF_FCU_INT_CFG_PARITY_SHIFT)
 #define JF_FCU_INT_INPUT_PARITY        (1u << JF_FCU_INT_INPUT_PARITY_SHIFT)
@@ -136,7 +137,8 @@
 #define JF_FCU_INT_VOTE                (1u << JF_FCU_INT_VOTE_SHIFT)
 #define JF_FCU_INT_FAULT_SYNC          (1u << JF_FCU_INT_FAULT_SYNC_SHIFT)
 #define JF_FCU_INT_ACK_SYNC            (1u << JF_FCU_INT_ACK_SYNC_SHIFT)
-#define JF_FCU_INTFAULT_MASK           0x000001FFu
+#define JF_FCU_INT_RST_SYNC            (1u << JF_FCU_INT_RST_SYNC_SHIFT)
+#define JF_FCU_INTFAULT_MASK           0x000003FFu
 
 /* STATE */
 #define JF_FCU_STATE_FATAL_SHIFT       0u

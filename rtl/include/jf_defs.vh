@@ -46,7 +46,8 @@ localparam integer INT_LOG_PARITY = 5;
 localparam integer INT_VOTE = 6;
 localparam integer INT_FAULT_SYNC = 7;
 localparam integer INT_ACK_SYNC = 8;
-localparam integer NUM_INT = 9;
+localparam integer INT_RST_SYNC = 9;
+localparam integer NUM_INT = 10;
 localparam integer NUM_INT_SLOTS = 16;
 
 // event bits
@@ -60,6 +61,9 @@ localparam integer EV_RST_DONE = 6;
 localparam integer EV_RST_TIMEOUT = 7;
 localparam integer EV_INTERNAL = 8;
 localparam integer NUM_EVENTS = 9;
+
+// write-1-to-clear data shared by EVENTS and INTFAULT
+localparam integer CLEAR_W = NUM_INT > NUM_EVENTS ? NUM_INT : NUM_EVENTS;
 
 // pair sequencer states
 localparam integer PAIR_STATE_W = 3;
