@@ -48,6 +48,19 @@ module jf_log_fifo #(
   reg                bypass_q;
   reg  [ WORD_W-1:0] bypass_word_q;
   reg                control_par_q;
+  wire [COUNT_W-1:0] count_b;
+  wire [ ADDR_W-1:0] read_ptr_b;
+  wire [ ADDR_W-1:0] write_ptr_b;
+  wire               head_valid_b;
+  wire               bypass_b;
+
+  wire               control_bad;
+  wire               copies_differ;
+  wire [COUNT_W-1:0] count;
+  wire [ ADDR_W-1:0] read_ptr;
+  wire [ ADDR_W-1:0] write_ptr;
+  wire               head_valid;
+  wire               bypass;
 
   wire [COUNT_W-1:0] count_d;
   wire [ ADDR_W-1:0] read_ptr_d;
@@ -65,14 +78,26 @@ module jf_log_fifo #(
   wire [ WORD_W-1:0] ram_word;
   wire [ WORD_W-1:0] third_word;
 
-  assign pop = pop_i & (count_q != {COUNT_W{1'b0}});
-  assign held_one = count_q >= COUNT_ONE;
-  assign held_two = count_q >= COUNT_TWO;
-  assign held_three = count_q >= COUNT_THREE;
+  // The control word has a second copy without parity. The FIFO runs from the
+  // second copy whenever the first fails its parity, so a single upset of
+  // either copy changes nothing.
+  assign control_bad = control_par_q ^ (^{count_q, read_ptr_q, write_ptr_q, head_valid_q, bypass_q});
+  assign copies_differ = {count_q, read_ptr_q, write_ptr_q, head_valid_q, bypass_q} !=
+      {count_b, read_ptr_b, write_ptr_b, head_valid_b, bypass_b};
+  assign count = control_bad ? count_b : count_q;
+  assign read_ptr = control_bad ? read_ptr_b : read_ptr_q;
+  assign write_ptr = control_bad ? write_ptr_b : write_ptr_q;
+  assign head_valid = control_bad ? head_valid_b : head_valid_q;
+  assign bypass = control_bad ? bypass_b : bypass_q;
 
-  assign count_d = count_q + {{(COUNT_W - 1) {1'b0}}, write_i} - {{(COUNT_W - 1) {1'b0}}, pop};
-  assign read_ptr_d = held_one ? read_ptr_q + {{(ADDR_W - 1) {1'b0}}, pop} : write_ptr_q;
-  assign write_ptr_d = write_ptr_q + {{(ADDR_W - 1) {1'b0}}, write_i};
+  assign pop = pop_i & (count != {COUNT_W{1'b0}});
+  assign held_one = count >= COUNT_ONE;
+  assign held_two = count >= COUNT_TWO;
+  assign held_three = count >= COUNT_THREE;
+
+  assign count_d = count + {{(COUNT_W - 1) {1'b0}}, write_i} - {{(COUNT_W - 1) {1'b0}}, pop};
+  assign read_ptr_d = held_one ? read_ptr + {{(ADDR_W - 1) {1'b0}}, pop} : write_ptr;
+  assign write_ptr_d = write_ptr + {{(ADDR_W - 1) {1'b0}}, write_i};
   assign head_valid_d = count_d != {COUNT_W{1'b0}};
 
   // every entry is written to the RAM, the first two are also held in registers
@@ -83,7 +108,7 @@ module jf_log_fifo #(
   ) u_ram (
       .clk      (clk),
       .wr_en_i  (write_i),
-      .wr_addr_i(write_ptr_q),
+      .wr_addr_i(write_ptr),
       .wr_data_i(write_word_i),
       .rd_en_i  (count_d > COUNT_TWO),
       .rd_addr_i(read_ptr_d + THIRD_OFFSET),
@@ -94,7 +119,7 @@ module jf_log_fifo #(
   // on the cycle after a write, so it reloads every cycle and an upset there clears itself.
   assign bypass_d = write_i & (count_d == COUNT_THREE);
   assign bypass_word_d = write_word_i;
-  assign third_word = bypass_q ? bypass_word_q : ram_word;
+  assign third_word = bypass ? bypass_word_q : ram_word;
 
   // head and second entry after this edge
   always @* begin
@@ -147,14 +172,65 @@ module jf_log_fifo #(
     end
   end
 
-  // words carry even parity
-  assign parity_bad_o = (^head_q) | (^second_q) |
-      (control_par_q ^ (^{count_q, read_ptr_q, write_ptr_q, head_valid_q, bypass_q})) |
-      (count_q > COUNT_FULL);
+  // The second copy sits in instances of its own, because synthesis merges
+  // flops that load the same value.
+  (* keep_hierarchy *)
+  jf_copy_reg #(
+      .WIDTH(COUNT_W)
+  ) u_count_b (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (count_d),
+      .q_o  (count_b)
+  );
 
-  assign count_o = count_q;
-  assign full_o = count_q >= COUNT_FULL;
-  assign head_valid_o = head_valid_q;
+  (* keep_hierarchy *)
+  jf_copy_reg #(
+      .WIDTH(ADDR_W)
+  ) u_read_ptr_b (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (read_ptr_d),
+      .q_o  (read_ptr_b)
+  );
+
+  (* keep_hierarchy *)
+  jf_copy_reg #(
+      .WIDTH(ADDR_W)
+  ) u_write_ptr_b (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (write_ptr_d),
+      .q_o  (write_ptr_b)
+  );
+
+  (* keep_hierarchy *)
+  jf_copy_reg #(
+      .WIDTH(1)
+  ) u_head_valid_b (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (head_valid_d),
+      .q_o  (head_valid_b)
+  );
+
+  (* keep_hierarchy *)
+  jf_copy_reg #(
+      .WIDTH(1)
+  ) u_bypass_b (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (bypass_d),
+      .q_o  (bypass_b)
+  );
+
+  // words carry even parity
+  assign parity_bad_o = (^head_q) | (^second_q) | control_bad | copies_differ |
+      (count > COUNT_FULL);
+
+  assign count_o = count;
+  assign full_o = count >= COUNT_FULL;
+  assign head_valid_o = head_valid;
   assign head_word_o = head_q;
 
 endmodule

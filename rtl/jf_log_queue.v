@@ -70,6 +70,12 @@ module jf_log_queue #(
   reg     [           OCC_W-1:0] occupancy_q;
   reg     [         INDEX_W-1:0] next_index_q;
   reg                            control_par_q;
+  wire    [           OCC_W-1:0] occupancy_b;
+  wire    [         INDEX_W-1:0] next_index_b;
+
+  wire                           control_bad;
+  wire    [           OCC_W-1:0] occupancy;
+  wire    [         INDEX_W-1:0] next_index;
 
   reg     [           VEC_W-1:0] head_vec_d;
   reg     [      NUM_CHUNKS-1:0] head_par_d;
@@ -113,6 +119,13 @@ module jf_log_queue #(
   integer                        group;
   integer                        position;
 
+  // The control word has a second copy without parity. The queue runs from
+  // the second copy whenever the first fails its parity, so a single upset
+  // of either copy changes nothing.
+  assign control_bad = control_par_q ^ (^{occupancy_q, next_index_q});
+  assign occupancy = control_bad ? occupancy_b : occupancy_q;
+  assign next_index = control_bad ? next_index_b : next_index_q;
+
   // parity of arriving and stored vectors
   assign arrival_vec = {internal_i, code_i};
   assign arrival_ts = ts_i;
@@ -144,11 +157,11 @@ module jf_log_queue #(
 
   always @* begin
     for (group = 0; group < NUM_GROUPS; group = group + 1) begin
-      group_after[group] = next_index_q[INDEX_W-1-:GROUP_INDEX_W] < group[GROUP_INDEX_W-1:0];
-      group_at[group] = next_index_q[INDEX_W-1-:GROUP_INDEX_W] == group[GROUP_INDEX_W-1:0];
+      group_after[group] = next_index[INDEX_W-1-:GROUP_INDEX_W] < group[GROUP_INDEX_W-1:0];
+      group_at[group] = next_index[INDEX_W-1-:GROUP_INDEX_W] == group[GROUP_INDEX_W-1:0];
     end
     for (position = 0; position < GROUP_W; position = position + 1) begin
-      bit_from[position] = next_index_q[BIT_INDEX_W-1:0] <= position[BIT_INDEX_W-1:0];
+      bit_from[position] = next_index[BIT_INDEX_W-1:0] <= position[BIT_INDEX_W-1:0];
     end
     for (group = 0; group < NUM_GROUPS; group = group + 1) begin
       remaining[group*GROUP_W+:GROUP_W] = head_slot_occ[group*GROUP_W+:GROUP_W] &
@@ -170,19 +183,19 @@ module jf_log_queue #(
   );
 
   // drain and arrival, the unused occupancy code counts as two entries held
-  assign head_valid = occupancy_q != OCC_EMPTY;
+  assign head_valid = occupancy != OCC_EMPTY;
   assign drain_write = head_valid & ~fifo_full_i & found;
   assign leave = head_valid & (fifo_full_i | ~multiple);
-  assign push = arrival_i & (occupancy_q < OCC_TWO);
+  assign push = arrival_i & (occupancy < OCC_TWO);
   assign load_head = leave | ~head_valid;
   assign next_index_d = (drain_write & ~leave) ? found_index + 1'b1 : {INDEX_W{1'b0}};
 
   always @* begin
-    occupancy_d = (occupancy_q >= OCC_TWO) ? OCC_TWO : occupancy_q;
+    occupancy_d = (occupancy >= OCC_TWO) ? OCC_TWO : occupancy;
     if (leave & ~push) begin
-      occupancy_d = (occupancy_q >= OCC_TWO) ? OCC_ONE : OCC_EMPTY;
+      occupancy_d = (occupancy >= OCC_TWO) ? OCC_ONE : OCC_EMPTY;
     end else if (push & ~leave) begin
-      occupancy_d = occupancy_q + 1'b1;
+      occupancy_d = occupancy + 1'b1;
     end
   end
 
@@ -193,7 +206,7 @@ module jf_log_queue #(
     head_ts_d = head_ts_q;
     head_ts_par_d = head_ts_par_q;
     if (load_head) begin
-      if (occupancy_q >= OCC_TWO) begin
+      if (occupancy >= OCC_TWO) begin
         head_vec_d = tail_vec_q;
         head_par_d = tail_par_q;
         head_ts_d = tail_ts_q;
@@ -214,13 +227,13 @@ module jf_log_queue #(
     tail_par_d = tail_par_q;
     tail_ts_d = tail_ts_q;
     tail_ts_par_d = tail_ts_par_q;
-    if (occupancy_q < OCC_TWO || leave) begin
+    if (occupancy < OCC_TWO || leave) begin
       tail_vec_d = {VEC_W{1'b0}};
       tail_par_d = {NUM_CHUNKS{1'b0}};
       tail_ts_d = {TS_W{1'b0}};
       tail_ts_par_d = 1'b0;
     end
-    if (occupancy_q == OCC_ONE && !leave && push) begin
+    if (occupancy == OCC_ONE && !leave && push) begin
       tail_vec_d = arrival_vec;
       tail_par_d = arrival_par;
       tail_ts_d = arrival_ts;
@@ -256,10 +269,33 @@ module jf_log_queue #(
     end
   end
 
+  // The second copy sits in instances of its own, because synthesis merges
+  // flops that load the same value.
+  (* keep_hierarchy *)
+  jf_copy_reg #(
+      .WIDTH(OCC_W)
+  ) u_occupancy_b (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (occupancy_d),
+      .q_o  (occupancy_b)
+  );
+
+  (* keep_hierarchy *)
+  jf_copy_reg #(
+      .WIDTH(INDEX_W)
+  ) u_next_index_b (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (next_index_d),
+      .q_o  (next_index_b)
+  );
+
   // both entries are checked on every cycle
   assign parity_bad_o = (|(head_par_q ^ head_par_calc)) | (|(tail_par_q ^ tail_par_calc)) |
       (head_ts_par_q ^ (^head_ts_q)) | (tail_ts_par_q ^ (^tail_ts_q)) |
-      (control_par_q ^ (^{occupancy_q, next_index_q})) | (occupancy_q == OCC_ILLEGAL);
+      control_bad | (occupancy_q != occupancy_b) | (next_index_q != next_index_b) |
+      (occupancy == OCC_ILLEGAL);
 
   assign write_o = drain_write;
   assign write_index_o = found_index;

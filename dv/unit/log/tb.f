@@ -1,5 +1,6 @@
 +incdir+../../../rtl/include
 ../../../rtl/jf_ram.v
+../../../rtl/jf_copy_reg.v
 ../../../rtl/jf_log_ts.v
 ../../../rtl/jf_log_slots.v
 ../../../rtl/jf_log_find.v
