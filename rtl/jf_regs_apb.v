@@ -122,6 +122,10 @@ module jf_regs_apb #(
 
   reg  [     STATE_W-1:0] state_q;
   reg  [     STATE_W-1:0] state_d;
+  reg                     state_par_q;
+  wire [     STATE_W-1:0] state_b;
+  wire                    state_bad;
+  wire [     STATE_W-1:0] state;
   reg                     pready_q;
   reg                     pslverr_q;
   reg  [            31:0] wr_data_q;
@@ -263,7 +267,23 @@ module jf_regs_apb #(
   wire [   CONTROL_W-1:0] control_q;
   reg                     control_parity_q;
 
-  assign start = (state_q == APB_IDLE) & psel;
+  // The transfer state has a second copy without parity, used whenever the
+  // first fails its own parity, so an upset of either copy changes no transfer.
+  assign state_bad = state_par_q ^ (^state_q);
+  assign state = state_bad ? state_b : state_q;
+
+  // second copy in an instance of its own, so synthesis cannot merge it
+  (* keep_hierarchy *)
+  jf_copy_reg #(
+      .WIDTH(STATE_W)
+  ) u_state_b (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (state_d),
+      .q_o  (state_b)
+  );
+
+  assign start = (state == APB_IDLE) & psel;
   assign start_write = start & pwrite;
   assign start_read = start & ~pwrite;
 
@@ -367,8 +387,8 @@ module jf_regs_apb #(
   endgenerate
 
   // next state of the transfer, strobe and command flops
-  assign pready_d = start_write | (state_q == APB_READ_WAIT);
-  assign pslverr_d = (start_write & write_bad) | ((state_q == APB_READ_WAIT) & read_bad_q);
+  assign pready_d = start_write | (state == APB_READ_WAIT);
+  assign pslverr_d = (start_write & write_bad) | ((state == APB_READ_WAIT) & read_bad_q);
   assign wr_data_d = pwdata;
   assign index_d = paddr[10:2];
   assign read_bad_d = start_read & ~mapped;
@@ -405,7 +425,7 @@ module jf_regs_apb #(
 
   // transfer state
   always @(*) begin
-    case (state_q)
+    case (state)
       APB_IDLE:      state_d = start ? (pwrite ? APB_WRITE : APB_READ_WAIT) : APB_IDLE;
       APB_WRITE:     state_d = APB_IDLE;
       APB_READ_WAIT: state_d = APB_READ_DATA;
@@ -417,6 +437,7 @@ module jf_regs_apb #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q     <= APB_IDLE;
+      state_par_q <= 1'b0;
       pready_q    <= 1'b0;
       pslverr_q   <= 1'b0;
       wr_data_q   <= 32'd0;
@@ -425,6 +446,7 @@ module jf_regs_apb #(
       key_armed_q <= 1'b0;
     end else begin
       state_q <= state_d;
+      state_par_q <= ^state_d;
       pready_q <= pready_d;
       pslverr_q <= pslverr_d;
       wr_data_q <= wr_data_d;
@@ -600,7 +622,7 @@ module jf_regs_apb #(
     end
   end
 
-  assign control_bad_o = ^{control_q, control_parity_q};
+  assign control_bad_o = (^{control_q, control_parity_q}) | state_bad | (state_q != state_b);
 
   // lock, a one-bit word whose parity is its copy
   jf_regs_word #(
