@@ -134,12 +134,25 @@ Reset
 =====
 
 ``rst_n`` resets every flop of the block asynchronously, including the
-configuration, the log and the timestamp counter. Its release passes through a
-two-flop reset synchronizer. The first rising edge that samples ``rst_n`` high
-sets the first synchronizer flop, the second releases the internal reset, and
+configuration, the log and the timestamp counter. Its release passes through
+two reset synchronizer chains, A and B, of two flops each. Both chains are
+cleared while ``rst_n`` is low and shift in 1 while it is high. The internal
+reset is asserted in every cycle in which the second flops of both chains hold
+0::
+
+   ra1[t] = 1               (0 while rst_n is low)
+   ra2[t] = ra1[t-1]        (0 while rst_n is low)
+   internal reset in cycle t = ~ra2[t] & ~rb2[t]
+
+Chain B (``rb1``, ``rb2``) has the same equations and flops of its own. The
+first rising edge that samples ``rst_n`` high sets the first flop of each
+chain, the second sets both second flops and releases the internal reset, and
 the third is edge 0, the first edge on which the rest of the block leaves its
-reset state. While the internal reset is asserted the outputs hold these
-values.
+reset state. A low pulse on ``rst_n`` of any length, even shorter than a
+cycle, clears both chains and resets the whole block, and the release then
+takes the same three edges from the rise of ``rst_n``. When the chains release
+on different edges, the earlier one releases the internal reset and fixes
+edge 0. While the internal reset is asserted the outputs hold these values.
 
 .. list-table::
    :header-rows: 1
@@ -162,6 +175,23 @@ reset domain, so a reset always applies to the whole block.
 The synchronizer flops of the fault lines and acknowledges reset to 0 with the
 internal reset, so every synchronized acknowledge is 0 in cycles 0 and 1
 whatever the level of its port (see `Synchronizers`_).
+
+Reset chain check
+-----------------
+
+After release both chains hold 1, and a chain that falls to 0 cannot reset
+anything, because the other chain keeps the internal reset released. A
+disagreement flop ``dr``, cleared by ``rst_n`` itself, records whether the
+second flops differed in the previous cycle::
+
+   dr[t] = ra2[t-1] ^ rb2[t-1]
+
+The RST_SYNC detector is set at edge ``t`` when ``(dr & (ra2 ^ rb2))[t-1]``,
+that is, when the chains differed in cycles ``t - 2`` and ``t - 1``. The
+detector is reset with the internal reset. Chains that release one cycle
+apart differ in one cycle only and set nothing. RST_SYNC is internal fault
+9 and is logged as fault index ``NUM_FAULTS + 9`` (see `Internal faults`_).
+Forcing the chain flops is described in `Forcing synchronizer flops`_.
 
 Synchronizers
 =============
@@ -258,6 +288,14 @@ Paths are relative to the ``jf_fcu`` instance, ``i`` is a fault index and
      - ``ha`` of bit ``k``
    * - ``u_ack_sync.held_b_q[k]``
      - ``hb`` of bit ``k``
+   * - ``u_reset_sync.u_chain_a.stage1_q``
+     - ``ra1``
+   * - ``u_reset_sync.u_chain_a.stage2_q``
+     - ``ra2``
+   * - ``u_reset_sync.u_chain_b.stage1_q``
+     - ``rb1``
+   * - ``u_reset_sync.u_chain_b.stage2_q``
+     - ``rb2``
 
 A flop forced to a value ``v`` in cycles ``a`` to ``b`` reads ``v`` in each
 of those cycles, and every equation that uses it sees ``v``. The force is
@@ -275,6 +313,42 @@ its own. An acknowledge chain flop forced for one cycle can delay an edge by
 one cycle, and forced for two cycles or more it sets ACK_SYNC. A forced held
 copy sets ACK_SYNC on the edge after each cycle it differs from the other
 copy, and ``s`` holds its value while the copies differ.
+
+A reset chain flop is forced only to 0 and only while ``rst_n`` is high. After
+edge 0 such a force never asserts the internal reset, and its only effect is
+RST_SYNC, as below for a force starting in cycle ``a``. A difference between
+the chains in cycles ``c`` to ``d`` sets RST_SYNC at edges ``c + 2`` to
+``d + 1`` when ``d > c``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - flop forced to 0
+     - cycles forced
+     - RST_SYNC live
+   * - ``ra2`` or ``rb2``
+     - 1 (``a``)
+     - never
+   * - ``ra2`` or ``rb2``
+     - 2 (``a`` to ``a + 1``)
+     - ``a + 2`` to ``a + 3``
+   * - ``ra2`` or ``rb2``
+     - 5 (``a`` to ``a + 4``)
+     - ``a + 2`` to ``a + 6``
+   * - ``ra1`` or ``rb1``
+     - 1
+     - never
+   * - ``ra1`` or ``rb1``
+     - 2
+     - ``a + 3`` to ``a + 4``
+   * - ``ra1`` or ``rb1``
+     - 5
+     - ``a + 3`` to ``a + 7``
+
+A first flop forced to 0 in the cycle after the first edge that samples
+``rst_n`` high makes its chain release one edge late. The other chain releases
+the internal reset on the usual edge, so edge 0 does not move, and RST_SYNC is
+not set.
 
 Fault path
 ==========
@@ -736,7 +810,8 @@ appears. Its output is a live internal fault for as long as it is set.
      - CFG_PARITY
      - parity of any configuration register word (policy, injection and lock
        words included) and of the register file's transfer, command, read
-       and event flops
+       and event flops, and a difference between the two copies of the
+       transfer state
    * - 2
      - INPUT_PARITY
      - parity of any fault's filter counter, filtered level, gated level,
@@ -753,8 +828,9 @@ appears. Its output is a live internal fault for as long as it is set.
      - LOG_PARITY
      - parity of the occurrence queue, the log entries, the queue and log
        FIFO control words, the overflow pipeline and count, the first-fault
-       capture and the previous internal-fault levels, and a log entry count
-       above ``LOG_DEPTH``
+       capture and the previous internal-fault levels, a difference between
+       the two copies of either control word, and a log entry count above
+       ``LOG_DEPTH``
    * - 6
      - VOTE
      - disagreement among the three copies of the timestamp counter or of the
@@ -767,6 +843,10 @@ appears. Its output is a live internal fault for as long as it is set.
      - ACK_SYNC
      - the two chains of an acknowledge differ on two consecutive cycles, or
        its two held copies differ (see `Acknowledges`_)
+   * - 9
+     - RST_SYNC
+     - the two reset synchronizer chains differ on two consecutive cycles
+       (see `Reset chain check`_)
 
 Parity is computed from the next-state value whenever a word is written and
 checked on every cycle. How long a parity error stays live, and what the upset
@@ -863,6 +943,12 @@ A read has one wait state. ``pready`` is low in cycle S and high in cycle
 S + 1, when ``prdata`` and ``pslverr`` hold the response, and the read
 completes at edge S + 2. The read value is the register state at ``[S]``.
 ``pready`` is low in every other cycle.
+
+The slave keeps a transfer state, which is idle in every cycle except cycle S
+of a write and cycles S and S + 1 of a read. An edge is a setup edge S exactly
+when it samples ``psel`` high after an idle cycle. The slave does not look at
+``penable``, so a host that holds a transfer with ``psel`` high has it taken
+again on the edge after the next idle cycle.
 
 A write is rejected with ``pslverr`` when any of these holds, and a rejected
 write changes nothing except the lock-violation event and the key sequence:
@@ -1058,7 +1144,7 @@ bits read 0 and ignore writes.
      - ``INTFAULT``
      - RW1C
      - 0
-     - [8:0] sticky internal faults, set while live
+     - [9:0] sticky internal faults, set while live
    * - 0x05C
      - ``STATE``
      - RO
@@ -1268,13 +1354,12 @@ Live times
        entry after the upset, and each of them carries the error in the log
        (see the log rows). An occurrence counted as overflow carries nothing.
        An empty slot has no effect.
-   * - queue control word (occupancy, drain index)
+   * - queue control word (occupancy, drain index), either copy
      - LOG_PARITY
      - U + 1 to U + 2
-     - The unused occupancy code 3 acts as two entries held. When the queue
-       holds no entry in cycle U and ``V[U]`` holds no occurrence, the upset
-       has no effect. Otherwise occurrences of the queued vectors can be
-       lost, written twice or counted as overflow.
+     - None. In cycle U the queue runs from the second copy when the parity
+       of the first fails, and from the first copy otherwise. Both copies
+       reload from it at U + 1.
    * - log place 0 (head register)
      - LOG_PARITY
      - With an entry in the log in cycle U, U + 1 to P + 1, where P is the
@@ -1316,21 +1401,12 @@ Live times
        that entry from place 0. Otherwise never.
      - In the first case the entry moves into place 1 with the corrupted
        bit. Otherwise none.
-   * - log FIFO control word (count, pointers, head valid, bypass flag)
+   * - log FIFO control word (count, pointers, head valid, bypass flag),
+       either copy
      - LOG_PARITY
-     - U + 1 to U + 2. In addition the fault is set at t + 1 for every cycle
-       t in which ``LOG_STATUS`` exceeds ``LOG_DEPTH``.
-     - The count is ``LOG_STATUS``. A corrupted count adds places, which
-       read zero or stale words, or drops the newest entries. While it is at or
-       above ``LOG_DEPTH`` the log is full, so drained occurrences are
-       counted as overflow, and each pop lowers it by one. On every edge
-       after a cycle in which the log is empty the read pointer takes the
-       value of the write pointer, so a pointer upset in an empty log has no
-       effect. In a log that holds entries, the entries from place 2 on can
-       be read from the wrong store words until the log is next empty. The
-       head valid flop makes ``LOG_HEAD`` read as valid or empty in cycle U
-       only. The bypass flag can move a wrong word into place 1 on a pop at
-       U + 1.
+     - U + 1 to U + 2
+     - None, as for the queue control word. ``LOG_STATUS``, ``LOG_HEAD`` and
+       the entry order are those of a log without the upset.
    * - overflow pipeline (group, partial and total sums)
      - LOG_PARITY
      - U + 1 to U + 2
@@ -1351,9 +1427,10 @@ Live times
      - U + 1 to U + 2
      - ``FF_INFO``, ``FF_TS_LO`` and ``FF_TS_HI`` read the corrupted capture
        from cycle U until it is replaced or cleared. A valid bit cleared by
-       the upset lets the next occurrence be captured and makes ``FF_INFO``
-       read 0. A valid bit set by the upset blocks capture until ``FF_INFO``
-       is written.
+       the upset makes all three read 0 from cycle U, and the first
+       occurrence in ``V[U]`` or later is captured as after a clear. A valid
+       bit set by the upset blocks capture until ``FF_INFO`` is written, and
+       the three registers read the fields held, which are 0 after a clear.
    * - previous internal-fault levels in the log
      - LOG_PARITY
      - U + 1 to U + 2
@@ -1377,12 +1454,33 @@ Live times
    * - register file transfer flops
      - CFG_PARITY
      - U + 1 to U + 2
-     - ``pready`` and ``pslverr`` show an inverted bit in cycle U. A
-       corrupted transfer state or read error flag can end, repeat or answer
-       wrongly a transfer that is under way in cycles U to U + 2. The
-       key-armed flop arms or disarms the key sequence until the next write.
-       With no transfer under way, the write data, word index and read error
+     - The transfer state runs from its second copy when the parity of the
+       first fails, so an upset of either copy or of its parity flop has no
+       effect.
+
+       ``pready`` and ``pslverr`` show the inverted bit in cycle U, and the
+       slave goes on as if they had not been upset. When ``pready`` is
+       cleared in the response cycle of a transfer (S of a write, S + 1 of
+       a read), the host holds the transfer and the slave takes it again as
+       a new transfer at S + 2 for a write or S + 3 for a read, so a write
+       takes effect at S + 1 and again at S + 3. When ``pready`` is set in
+       the wait cycle S of a read, the host completes the read at S + 1 with
+       ``prdata`` and ``pslverr`` both 0, and the slave takes no transfer
+       before S + 3. ``pslverr`` inverted in a response cycle gives the host
+       the opposite response, and a write takes effect or not as decided.
+       Outside a response cycle the host ignores both.
+
+       The read error flop inverted in cycle S of a read inverts ``pslverr``
+       in cycle S + 1. The write data flops inverted in cycle S of an
+       accepted write change the data stored at S + 1, with fresh parity and
+       no new range check. The word index flops inverted in cycle S of an
+       accepted ``POLICY`` or ``INJECT`` write move the write to the word
+       that the corrupted index addresses, and in cycle S of a read they
+       select the word as given for the read flops. In other cycles these
        flops have no effect.
+
+       The key-armed flop, once inverted, arms or disarms the key sequence,
+       and the next write decides from the inverted value.
    * - register file command flops (write strobes and commands)
      - CFG_PARITY
      - U + 1 to U + 2
@@ -1391,15 +1489,30 @@ Live times
        word written takes fresh parity. A ``TEST.PARITY`` strobe therefore
        inverts the stored parity of ``CTRL``, which stays live until
        ``CTRL`` is rewritten. A flop cleared by the upset drops its write or
-       command.
+       command. A command set by the upset is not a write for the key
+       sequence, so the sequence stays armed or disarmed as it was. An
+       unlock strobe set by the upset clears the lock.
    * - register file read flops (read selects and read data)
      - CFG_PARITY
      - U + 1 to U + 2
-     - A read select set by the upset makes ``prdata`` carry the register
-       that the word index flop addresses in cycle U + 1, outside any
-       response. One cleared during a
-       read makes the read return 0. An inverted read data bit shows on
-       ``prdata`` in cycle U, in a response or outside one.
+     - ``prdata`` in cycle U + 1 is the OR of the words of every read
+       select set in cycle U, each addressed by the word index flops in
+       cycle U, which hold ``paddr[10:2]`` sampled at edge U. A read select
+       set by the upset therefore adds its word, inside a response or
+       outside one, and a select cleared in cycle S of a read makes the read
+       return 0. The words are the register values at ``[U]``:
+
+       * the misc select reads the register at byte offset
+         ``4 * index[5:0]``, or 0 where that offset holds no readable
+         register;
+       * the status, injection and level selects read ``STATUSk``,
+         ``INJECTk`` and ``LEVELk`` with k = ``index[3:0]``, or 0 where k has
+         no word;
+       * the policy select reads ``POLICYi`` with i = ``index[8:0]``, or 0
+         where i is at or above ``NUM_FAULTS``.
+
+       An inverted read data bit shows on ``prdata`` in cycle U, in a
+       response or outside one.
    * - register file event flops (``EVENTS``, ``INTFAULT``, ``irq_o``)
      - CFG_PARITY
      - U + 1 to U + 2
@@ -1412,13 +1525,17 @@ Live times
      - U to U + 1
      - A detector set by the upset counts as set at edge U, and its rise is
        logged with timestamp U - 3. It reloads from the checks at U + 1.
+   * - reset chain disagreement flop ``dr``
+     - none
+     - never
+     - None while the reset chains agree.
 
 The store holds every log entry, including those in places 0 and 1, and the
 entry in place 2 is read from it one cycle ahead through the read register.
-The n-th entry written since reset, counting from 0, is held in store word
-n mod ``LOG_DEPTH``, unless a pointer has been upset since. A log entry
-carries an error when its parity is wrong, and such an entry is live in every
-cycle in which it holds place 0 or 1, whatever the group it came from.
+The n-th entry written since reset, counting from 0, is held in store word n
+mod ``LOG_DEPTH``. A log entry carries an error when its parity is wrong, and
+such an entry is live in every cycle in which it holds place 0 or 1, whatever
+the group it came from.
 
 Upset paths
 -----------
@@ -1458,7 +1575,8 @@ and the total is ``total_q[10:0]``.
        ``tail_ts_par_q`` (second entry)
    * - queue control word
      - ``u_log.u_queue.`` ``occupancy_q[1:0]``, ``next_index_q[9:0]``,
-       ``control_par_q``
+       ``control_par_q`` (first copy) and ``u_occupancy_b.value_q[1:0]``,
+       ``u_next_index_b.value_q[9:0]`` (second copy)
    * - log place 0 and place 1
      - ``u_log.u_fifo.head_q[b]``, ``u_log.u_fifo.second_q[b]``
    * - log store word, ``LOG_DEPTH`` up to 32
@@ -1474,7 +1592,10 @@ and the total is ``total_q[10:0]``.
    * - log FIFO control word
      - ``u_log.u_fifo.`` ``count_q[6:0]``, ``read_ptr_q``, ``write_ptr_q``
        (log2 ``LOG_DEPTH`` bits each), ``head_valid_q``, ``bypass_q``,
-       ``control_par_q``
+       ``control_par_q`` (first copy) and ``u_count_b.value_q[6:0]``,
+       ``u_read_ptr_b.value_q``, ``u_write_ptr_b.value_q``,
+       ``u_head_valid_b.value_q[0]``, ``u_bypass_b.value_q[0]`` (second
+       copy)
    * - overflow pipeline
      - ``u_log.u_overflow.`` ``group_sum_q``, ``part_sum_q``,
        ``total_q[10:0]``, ``group_par_q``, ``part_par_q``, ``total_par_q``
@@ -1499,7 +1620,8 @@ and the total is ``total_q[10:0]``.
        ``u_regs.u_apb.u_lock``, each with ``.value_q`` and ``.parity_q``
    * - register file transfer flops
      - ``u_regs.u_apb.`` ``state_q[1:0]`` (0 idle, 1 write, 2 read wait,
-       3 read data), ``pready_q``, ``pslverr_q``, ``wr_data_q[31:0]``,
+       3 read data), ``state_par_q`` (its parity),
+       ``u_state_b.value_q[1:0]`` (second copy), ``pready_q``, ``pslverr_q``, ``wr_data_q[31:0]``,
        ``index_q[8:0]``, ``read_bad_q``, ``key_armed_q``,
        ``control_parity_q``
    * - register file command flops
@@ -1521,4 +1643,6 @@ and the total is ``total_q[10:0]``.
        ``parity_q``
    * - detector flops
      - ``u_rollback.parity_err_q``, ``u_log.parity_err_q``,
-       ``u_regs.parity_err_q``
+       ``u_regs.parity_err_q``, ``ack_sync_err_q``, ``rst_sync_err_q``
+   * - reset chain disagreement flop
+     - ``u_reset_sync.differ_q``
