@@ -96,7 +96,7 @@ module jf_cover_points #(
   input logic seen;
   input logic reload;
   input logic [NUM_EVENTS-1:0] event_set;
-  input logic [NUM_EVENTS-1:0] clear_bits;
+  input logic [CLEAR_W-1:0] clear_bits;
   input logic events_we;
   input logic intfault_we;
   input logic drain_write;
@@ -301,7 +301,7 @@ module jf_cover_points #(
   cover property (write_done && lock && key_armed_q && !key_second);
 
   cp_event_clear_set :
-  cover property (events_we && |(clear_bits & event_set));
+  cover property (events_we && |(clear_bits[NUM_EVENTS-1:0] & event_set));
 
   cp_intfault_clear_live :
   cover property (intfault_we && |(clear_bits[NUM_INT-1:0] & int_live));

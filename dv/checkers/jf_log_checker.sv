@@ -22,6 +22,10 @@ module jf_log_checker #(
     write_index,
     write_ts,
     occupancy_q,
+    queue_control_a,
+    queue_control_b,
+    fifo_control_a,
+    fifo_control_b,
     head_mask,
     head_drop,
     arrival_drop,
@@ -53,6 +57,8 @@ module jf_log_checker #(
   localparam int TALLY_W = 16;
   localparam int WORD_W = INDEX_W + SEV_W + 1 + TS_W + 1;
   localparam int ADDR_W = $clog2(LOG_DEPTH);
+  localparam int QUEUE_CONTROL_W = 2 + INDEX_W;
+  localparam int FIFO_CONTROL_W = COUNT_W + 2 * ADDR_W + 2;
 
   input logic clk;
   input logic rst_n;
@@ -74,6 +80,10 @@ module jf_log_checker #(
   input logic [INDEX_W-1:0] write_index;
   input logic [TS_W-1:0] write_ts;
   input logic [1:0] occupancy_q;
+  input logic [QUEUE_CONTROL_W-1:0] queue_control_a;
+  input logic [QUEUE_CONTROL_W-1:0] queue_control_b;
+  input logic [FIFO_CONTROL_W-1:0] fifo_control_a;
+  input logic [FIFO_CONTROL_W-1:0] fifo_control_b;
   input logic [PAD_SLOTS-1:0] head_mask;
   input logic head_drop;
   input logic arrival_drop;
@@ -197,6 +207,13 @@ module jf_log_checker #(
 
   a_pointers_empty :
   assert property (count_o == '0 |-> read_ptr == write_ptr);
+
+  // both copies of each control word, holds only while no upset is injected
+  a_fifo_copies :
+  assert property (fifo_control_a == fifo_control_b);
+
+  a_queue_copies :
+  assert property (queue_control_a == queue_control_b);
 
   // occurrence queue
   a_queue_bound :

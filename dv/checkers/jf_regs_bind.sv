@@ -47,5 +47,8 @@ bind jf_regs jf_regs_checker #(
       u_cfg.u_ctrl.parity_q
     }),
     .parity_bad(lock_bad | control_bad | cfg_bad | policy_bad | event_bad | read_bad),
-    .cfg_parity_err(cfg_parity_err_o)
+    .cfg_parity_err(cfg_parity_err_o),
+    .transfer_state_a(u_apb.state_q),
+    .transfer_state_b(u_apb.u_state_b.value_q),
+    .transfer_state_par(u_apb.state_par_q)
 );

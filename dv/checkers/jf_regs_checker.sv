@@ -20,7 +20,10 @@ module jf_regs_checker #(
     commands,
     covered,
     parity_bad,
-    cfg_parity_err
+    cfg_parity_err,
+    transfer_state_a,
+    transfer_state_b,
+    transfer_state_par
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -52,6 +55,9 @@ module jf_regs_checker #(
   input logic [COVERED_W-1:0] covered;
   input logic parity_bad;
   input logic cfg_parity_err;
+  input logic [1:0] transfer_state_a;
+  input logic [1:0] transfer_state_b;
+  input logic transfer_state_par;
 
   // lock-covered registers, decoded independently of the design
   function automatic logic is_covered(logic [11:0] addr);
@@ -205,6 +211,14 @@ module jf_regs_checker #(
 
   a_parity_detector :
   assert property (cfg_parity_err == parity_bad_past);
+
+  // transfer state copies, hold only while no upset is injected
+  a_transfer_copies :
+  assert property (transfer_state_a == transfer_state_b && transfer_state_par == ^transfer_state_a);
+
+  // idle except in a write's response cycle and a read's two cycles
+  a_transfer_state :
+  assert property (transfer_state_a == (write_q ? 2'd1 : read_q ? 2'd2 : read_data_q ? 2'd3 : 2'd0));
 
   c_locked_write :
   cover property (write_q && locked_covered_q);

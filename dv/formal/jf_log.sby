@@ -26,10 +26,10 @@ cover: depth 20
 smtbmc yices
 
 [script]
-prove: read_slang --top jf_log_formal -G CHECK_FLOW=0 -G DEPOSIT=0 jf_defs.vh jf_ram.v jf_log_ts.v jf_log_slots.v jf_log_find.v jf_log_queue.v jf_log_fifo.v jf_log_popcount.v jf_log_overflow.v jf_log_first.v jf_log.v jf_log_formal.sv
-carry: read_slang --top jf_log_formal -G CHECK_FLOW=0 -G DEPOSIT=1 jf_defs.vh jf_ram.v jf_log_ts.v jf_log_slots.v jf_log_find.v jf_log_queue.v jf_log_fifo.v jf_log_popcount.v jf_log_overflow.v jf_log_first.v jf_log.v jf_log_formal.sv
-flow: read_slang --top jf_log_formal -G CHECK_FLOW=1 -G DEPOSIT=0 jf_defs.vh jf_ram.v jf_log_ts.v jf_log_slots.v jf_log_find.v jf_log_queue.v jf_log_fifo.v jf_log_popcount.v jf_log_overflow.v jf_log_first.v jf_log.v jf_log_formal.sv
-cover: read_slang --top jf_log_formal -G CHECK_FLOW=1 -G DEPOSIT=0 jf_defs.vh jf_ram.v jf_log_ts.v jf_log_slots.v jf_log_find.v jf_log_queue.v jf_log_fifo.v jf_log_popcount.v jf_log_overflow.v jf_log_first.v jf_log.v jf_log_formal.sv
+prove: read_slang --top jf_log_formal -G CHECK_FLOW=0 -G DEPOSIT=0 jf_defs.vh jf_ram.v jf_log_ts.v jf_log_slots.v jf_log_find.v jf_copy_reg.v jf_log_queue.v jf_log_fifo.v jf_log_popcount.v jf_log_overflow.v jf_log_first.v jf_log.v jf_log_formal.sv
+carry: read_slang --top jf_log_formal -G CHECK_FLOW=0 -G DEPOSIT=1 jf_defs.vh jf_ram.v jf_log_ts.v jf_log_slots.v jf_log_find.v jf_copy_reg.v jf_log_queue.v jf_log_fifo.v jf_log_popcount.v jf_log_overflow.v jf_log_first.v jf_log.v jf_log_formal.sv
+flow: read_slang --top jf_log_formal -G CHECK_FLOW=1 -G DEPOSIT=0 jf_defs.vh jf_ram.v jf_log_ts.v jf_log_slots.v jf_log_find.v jf_copy_reg.v jf_log_queue.v jf_log_fifo.v jf_log_popcount.v jf_log_overflow.v jf_log_first.v jf_log.v jf_log_formal.sv
+cover: read_slang --top jf_log_formal -G CHECK_FLOW=1 -G DEPOSIT=0 jf_defs.vh jf_ram.v jf_log_ts.v jf_log_slots.v jf_log_find.v jf_copy_reg.v jf_log_queue.v jf_log_fifo.v jf_log_popcount.v jf_log_overflow.v jf_log_first.v jf_log.v jf_log_formal.sv
 prep -top jf_log_formal
 
 [files]
@@ -38,6 +38,7 @@ prep -top jf_log_formal
 ../../rtl/jf_log_ts.v
 ../../rtl/jf_log_slots.v
 ../../rtl/jf_log_find.v
+../../rtl/jf_copy_reg.v
 ../../rtl/jf_log_queue.v
 ../../rtl/jf_log_fifo.v
 ../../rtl/jf_log_popcount.v

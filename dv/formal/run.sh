@@ -25,8 +25,10 @@ jf_log.sby flow
 jf_log.sby cover
 jf_log_queue.sby prove
 jf_log_queue.sby cover
+jf_log_queue.sby upset
 jf_log_fifo.sby prove
 jf_log_fifo.sby cover
+jf_log_fifo.sby upset
 jf_log_overflow.sby prove
 jf_log_overflow.sby cover
 jf_input.sby prove
