@@ -80,6 +80,53 @@ foreach copies $groups {
   }
 }
 
+# both synchronizer chains of every fault line, acknowledge and the reset, two
+# flops per bit, with the widths taken from the ports
+proc count_bits { port } {
+  set count 0
+  foreach bterm [[ord::get_db_block] getBTerms] {
+    if { [string match "$port\\\[*" [$bterm getName]] || [$bterm getName] == $port } {
+      incr count
+    }
+  }
+  return $count
+}
+
+if { $::env(DESIGN_NAME) == "jf_fcu" } {
+  set lines [count_bits fault_i]
+  set acks [expr { [count_bits rb_ack_i] + 2 }]
+  set chains [list \
+    u_input/u_sync_a $lines u_input/u_sync_b $lines \
+    u_ack_sync/u_chain_a $acks u_ack_sync/u_chain_b $acks \
+    u_reset_sync/u_chain_a 1 u_reset_sync/u_chain_b 1]
+  foreach {chain bits} $chains {
+    set count [count_flops $chain]
+    puts "chain $chain: $count flops, [expr { 2 * $bits }] expected"
+    if { $bits == 0 || $count != 2 * $bits } {
+      lappend failures "synchronizer chain $chain has $count flops"
+    }
+  }
+
+  # second copies of the log and transfer control words, one flop per bit
+  set words {
+    u_log/u_queue/u_occupancy_b 2 u_log/u_queue/u_next_index_b 10
+    u_log/u_fifo/u_count_b 7 u_log/u_fifo/u_head_valid_b 1 u_log/u_fifo/u_bypass_b 1
+    u_regs/u_apb/u_state_b 2
+  }
+  foreach {copy bits} $words {
+    set count [count_flops $copy]
+    puts "copy $copy: $count flops, $bits expected"
+    if { $count != $bits } {
+      lappend failures "second copy $copy has $count flops"
+    }
+  }
+  set pointers [list [count_flops u_log/u_fifo/u_read_ptr_b] [count_flops u_log/u_fifo/u_write_ptr_b]]
+  puts "copies u_log/u_fifo/u_read_ptr_b, u_log/u_fifo/u_write_ptr_b: [join $pointers {, }] flops"
+  if { [lindex $pointers 0] == 0 || [lindex $pointers 0] != [lindex $pointers 1] } {
+    lappend failures "second copies of the log pointers differ or are missing"
+  }
+}
+
 # every input port has a delay and every endpoint is timed
 if { ![check_setup -verbose -no_input_delay -unconstrained_endpoints] } {
   lappend failures "unconstrained ports or endpoints"
