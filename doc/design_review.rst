@@ -288,6 +288,75 @@ the same way before the change was made.
      - ``sync_err_ack_upset``, ``sync_rst_ack_upset``, ``sync_rb_ack_upset``,
        ``sync_edge_skew``, and every release and handshake test
 
+Reset synchronizer and upset rules
+==================================
+
+The cases below were found by the upset campaign of release 1.1 and while the
+upset rules of the specification were written. They were fixed in release 1.2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - RST-1
+     - An upset of the second reset synchronizer flop after release resets
+       the whole block. The pin is asserted again and then rises while its
+       fatal fault is live, and the log, the events and ``INTFAULT`` are
+       lost. This was the only miss of the release 1.1 campaign.
+     - high
+     - Two chains, each cleared by ``rst_n``, and the internal reset released
+       by either, so one chain pulled low resets nothing. Chains apart on two
+       consecutive cycles raise RST_SYNC (``INTFAULT`` bit 9). The
+       disagreement flag is cleared by ``rst_n`` and the detector by the
+       internal reset. ``make synth`` checks that both chains survive.
+     - ``rst_chain_upset``, ``rst_short_pulse``, ``rst_release_skew``,
+       ``detector_flops``, ``fatal_latency_l0``, ``fatal_latency_l15``,
+       ``reset_values``
+   * - UPS-1
+     - A log FIFO count upset that stays within the depth is reported for
+       one cycle, after which entries are silently dropped or stale places
+       are read. With two entries, clearing count bit 1 loses both.
+     - high
+     - A second copy of the FIFO control word (count, pointers, head valid,
+       bypass flag), in instances of its own with ``keep_hierarchy`` so that
+       synthesis cannot merge it into the first. The FIFO runs from it
+       whenever the first copy fails its parity, and both copies reload from
+       the value used. ``make synth`` checks that the copy survives.
+     - ``parity_log_control``, ``upset_log_busy``, ``make formal``
+       (``jf_log_fifo_upset``: any single control bit upset on any cycle
+       leaves every output equal to a FIFO without upsets)
+   * - UPS-2
+     - An upset of the occurrence queue's occupancy or drain index with
+       entries queued loses occurrences, writes them twice or counts them as
+       overflow.
+     - high
+     - A second copy of the queue control word, used in the same way.
+     - ``upset_queue_queued``, ``parity_log_control``, ``make formal``
+       (``jf_log_queue_upset``, the same proof for the queue)
+   * - UPS-3
+     - An upset of the APB transfer state in a transfer ends, repeats or
+       misanswers it. An upset of ``pready`` or ``pslverr`` had no rule, so
+       no test could check it.
+     - medium
+     - A second copy of the transfer state with a parity bit of its own. The
+       port outcome of a ``pready`` or ``pslverr`` upset is specified,
+       including the repeated write when ``pready`` is cleared.
+     - ``upset_apb_transfer``
+   * - UPS-4
+     - The specification left open which register a corrupted read select
+       shows, whether a corrupted command counts in the key sequence, and
+       what ``FF_TS_LO`` and ``FF_TS_HI`` read after an upset clears the
+       first-fault valid bit.
+     - low
+     - Rules added to the specification. No RTL change.
+     - ``upset_read_select``, ``upset_key_command``,
+       ``upset_first_fault_ts``
+
 Lockstep comparator
 ===================
 

@@ -17,7 +17,9 @@ the mutants or reading, and limits of the checks, each with its reason.
        the golden pin is low, reset and rollback requests, an interrupt and
        a log entry are lost, and software is out of step. It is counted as
        unsafe. No other run missed.
-     - The reset synchronizer is not protected (see the next row).
+     - The reset synchronizer had one chain in that run. It now has two
+       (design review RST-1), and neither campaign has been run on the
+       change.
    * - ``make pnr`` at 32 lines, 8 pairs and log depth 32 has not completed
        in three attempts. The third, on release 1.0's RTL, reached detailed
        routing with 47,506 cells, no global-route overflow, +265.7 ps worst
@@ -35,27 +37,38 @@ the mutants or reading, and limits of the checks, each with its reason.
    * - The chains of an ignored line are not checked until the line is
        unmasked.
      - An ignored line has no effect at all, by the specification.
-   * - ``make synth`` checks that both core copies and all three timestamp
-       copies survive synthesis, but not that both synchronizer chains of
-       every line and acknowledge do. The campaign's own synthesis keeps
-       both chains of every line and acknowledge (its register table).
-     - The check was not added to ``syn/report.tcl`` yet.
-   * - An upset of the log FIFO's count that stays within the depth is
-       reported for one cycle only, after which entries are silently added or
-       dropped. Upsets of the APB transfer flops and ``pready``/``pslverr``
-       can corrupt a transfer in progress and are reported for one cycle.
-     - Found while writing the live-time rules. A consistency check between
-       the count and the pointers would close the first.
-   * - The specification leaves some upset outcomes open, so no test checks
-       them: what places added by a log count upset read, the entry order
-       after a count upset to a nonzero value, an occurrence queue control
-       upset with entries queued, upsets of the APB transfer state, ``pready``
-       and ``pslverr`` in a transfer, which register a corrupted read select
-       shows, whether a corrupted command counts in the key sequence, and
-       ``FF_TS_LO`` and ``FF_TS_HI`` after an upset clears the first-fault
-       valid bit. On the min build the route from ISOLATED to the unused
-       pair code cannot be reached, because its only pair cannot be isolated.
-     - Found while writing the upset tests. Each needs a rule first.
+   * - A reset chain flop stuck at 0 after release keeps RST_SYNC live, so
+       the pin cannot be released until the next reset.
+     - Two chains that keep disagreeing cannot be told from a broken chain.
+   * - The checks in ``syn/report.tcl`` that both chains of every line,
+       acknowledge and the reset keep two flops per bit, and that every
+       second copy of a control word keeps its flops, have not run on a
+       netlist. Their logic was run only against a stub netlist in
+       ``tclsh``, and a Yosys run of the min build kept every copy.
+     - ``make synth`` was not run with this change.
+   * - The copy select of the log control words adds a parity tree and a
+       multiplexer in front of the queue drain and the FIFO full flag, about
+       five gate levels, and the APB transfer state gains the same in front
+       of the setup decode. Their timing has not been measured.
+     - ``make synth`` was not run with this change.
+   * - An upset of ``pready`` or ``pslverr`` in a response or read wait cycle
+       gives the host a wrong response, completes a read early with 0, or
+       makes the host repeat a write, so a ``LOG_POP`` write pops twice. It
+       is reported as CFG_PARITY for one cycle.
+     - Both drive the port straight from a flop, as specified, and the slave
+       does not look at ``penable`` to hold a response.
+   * - On the min build the route from ISOLATED to the unused pair code
+       cannot be reached, because its only pair cannot be isolated.
+     - The min build has one pair and no spare.
+   * - Mutant 24 of ``dv/mutants/mutants.tsv`` (all-ones padding of the
+       tail parity in ``jf_log_queue``) now survives its test, because the
+       padding of the last parity chunk holds an even number of bits on every
+       build, so the mutant is equivalent. ``dv/mutants/queue_head_ts.eqy``
+       proves it equivalent, but the row still names ``log/min``. The lines
+       of mutants 1 and 29 are gone, because the FIFO and the queue now read
+       the selected copy of their control words.
+     - The internal-fault vector grew from 9 to 10 bits, and the table has
+       not been updated.
    * - jf_lsc has unprotected control flops: the valid and fire bits of the
        delay line and compare path, the store queue's valid bits, pointers
        and check and release counts, the system port register, the request
@@ -118,9 +131,6 @@ the mutants or reading, and limits of the checks, each with its reason.
    * - jf_lsc's bound checkers do not run at the end-to-end level with
        Jackfish-FCU.
      - The end-to-end build does not read ``dv/lsc/checkers/checkers.f``.
-   * - An upset in a flop of the reset synchronizer resets the whole block,
-       which clears the log, the events and ``INTFAULT``.
-     - The reset synchronizer is not protected.
    * - An upset in a pin flop of one core copy while the pin is released
        drives ``err_out_n_o`` low for the rest of that cycle, high for one
        cycle, and low again from the reload. The monitor sees a short glitch

@@ -46,7 +46,8 @@ Units
 
 The leaf wrappers are ``jf_sync`` (two-flop synchronizer), ``jf_ack_sync``
 (two ``jf_sync`` chains with held copies, for the acknowledges),
-``jf_reset_sync`` and ``jf_ram``. ``jf_ram`` is built from flops up to 4,096 bits and from
+``jf_reset_sync``, ``jf_copy_reg`` (the second copy of a control word) and
+``jf_ram``. ``jf_ram`` is built from flops up to 4,096 bits and from
 ASAP7 ``fakeregfile_64x64`` macros above, which only the 64-entry log needs.
 The macro has no simulation model in the PDK, so ``dv/models`` holds one
 written from its Liberty pin list.
@@ -199,8 +200,8 @@ watches.
      - reported as LOG_PARITY
    * - ``jf_log``
      - queue occupancy and drain index, FIFO count, pointers and flags
-     - one parity bit per unit, count above ``LOG_DEPTH`` checked
-     - reported as LOG_PARITY
+     - two copies per unit, the first with one parity bit
+     - corrected, and reported as LOG_PARITY
    * - ``jf_log``
      - FIFO head and second entry
      - entry parity
@@ -218,6 +219,10 @@ watches.
      - configuration, policy, injection and lock words
      - parity per word
      - reported as CFG_PARITY until the word is rewritten
+   * - ``jf_regs``
+     - transfer state
+     - two copies, the first with its own parity bit
+     - corrected, and reported as CFG_PARITY
    * - ``jf_regs``
      - transfer flops, command flops (write strobes and commands) and read
        selects
@@ -243,10 +248,14 @@ watches.
      - chain disagreement flags and the held level
      - none
      - masked
-   * - ``jf_fcu``
-     - reset synchronizer
+   * - ``jf_reset_sync``
+     - two chains of two flops
+     - chains compared
+     - masked when it lasts one cycle, otherwise reported as RST_SYNC
+   * - ``jf_reset_sync``
+     - chain disagreement flag
      - none
-     - missed
+     - masked
 
 A fault line passes through two synchronizer chains, and a sample counts
 toward the glitch filter only in a cycle in which both chains show it. An
@@ -265,10 +274,20 @@ a chain or a copy can therefore delay an acknowledge edge but never make one.
 Two consecutive cycles of chain disagreement, or any difference between the
 copies, set the ACK_SYNC detector. The held level flop is read only while the
 copies differ, which is itself reported. The two chains of every input are
-separate instances with ``keep_hierarchy``, so synthesis cannot merge them.
+separate instances with ``keep_hierarchy``, so synthesis cannot merge them,
+and ``make synth`` checks that each chain of every line, every acknowledge and
+the reset keeps two flops per bit.
 
-An upset in the reset synchronizer resets the whole block, which asserts the
-pin and clears the log and ``INTFAULT``.
+The reset is released through two chains as well, both cleared by ``rst_n``
+and each loading 1. The internal active-low reset is the OR of the two chain
+outputs, so it is asserted only while both chains hold 0, and ``rst_n`` still
+asserts it at once because it clears both. An upset pulls at most one chain
+low after release, which resets nothing and leaves no glitch on the internal
+reset. The chains are compared like those of a fault line, and two consecutive
+cycles apart set RST_SYNC. The disagreement flag sits in ``jf_reset_sync`` and
+is cleared by ``rst_n`` itself. The RST_SYNC detector flop sits in ``jf_fcu``
+and is reset by the internal reset, so it is cleared by every real reset and
+by nothing else.
 
 The bypass word of the FIFO and the read register of the store reload on
 every cycle. Each is used only by a pop on the next edge, which moves it into
@@ -276,13 +295,20 @@ the second entry, where its entry parity is checked. A log-store word outside
 the occupied range, or holding one of the two oldest entries, is written
 before it is read again.
 
-Three rules keep a corrupted log control word from lasting. The unused
-occupancy code of the queue acts as two entries held, so the occupancy is
-legal again on the next edge. The FIFO counts as full at any count of
-``LOG_DEPTH`` or more, so a count pushed above the depth stops the writes and
-comes down with the pops while it is reported. The read pointer takes the
-write pointer on every edge after a cycle with the FIFO empty, so a pointer
-upset lasts at most until the log is next empty.
+The control words of the queue (occupancy and drain index) and of the FIFO
+(count, pointers, head valid and bypass flags) are each held in two copies.
+The first copy carries a parity bit, and the unit runs from the second copy
+in any cycle in which that parity fails. Both copies reload from the value
+used, so an upset of either copy, or of the parity bit, is corrected on the
+next edge and changes no entry, count or order. A parity failure or a
+difference between the copies is reported as LOG_PARITY. Each second copy is
+a ``jf_copy_reg`` instance with ``keep_hierarchy``, because synthesis merges
+flops that load the same value, and ``make synth`` checks that they survive. The parity tree of
+the FIFO word (19 bits at the default size) and the copy select sit in front
+of the full flag, which the drain reads, so that path is longer by about five
+gate levels. The transfer state of the APB slave is protected the same way,
+with a parity bit of its own, because a corrupted state would drop, repeat
+or misanswer a transfer.
 
 A pair sequencer that holds the unused state code enters FAILED on the next
 edge and counts as FAILED in the meantime. Its isolate flop keeps its value
