@@ -3,14 +3,15 @@
 # FIFO in jf_log, so the FIFO is compared in its place. Every register of both
 # is compared through observed_o.
 [gold]
-read_verilog -I gold/rtl/include gold/rtl/jf_ram.v gold/rtl/jf_log_slots.v gold/rtl/jf_log_find.v gold/rtl/jf_log_queue.v gold/rtl/jf_log_fifo.v gold/dv/mutants/jf_mutant_drain_env.v
+read_verilog -I gold/rtl/include gold/rtl/jf_ram.v gold/rtl/jf_copy_reg.v gold/rtl/jf_log_slots.v gold/rtl/jf_log_find.v gold/rtl/jf_log_queue.v gold/rtl/jf_log_fifo.v gold/dv/mutants/jf_mutant_drain_env.v
 
 [gate]
-read_verilog -I gate/rtl/include gate/rtl/jf_ram.v gate/rtl/jf_log_slots.v gate/rtl/jf_log_find.v gate/rtl/jf_log_queue.v gate/rtl/jf_log_fifo.v gate/dv/mutants/jf_mutant_drain_env.v
+read_verilog -I gate/rtl/include gate/rtl/jf_ram.v gate/rtl/jf_copy_reg.v gate/rtl/jf_log_slots.v gate/rtl/jf_log_find.v gate/rtl/jf_log_queue.v gate/rtl/jf_log_fifo.v gate/dv/mutants/jf_mutant_drain_env.v
 
 [script]
 hierarchy -top jf_mutant_drain_env
 proc
+setattr -unset keep_hierarchy
 flatten
 memory -nomap
 memory_map
