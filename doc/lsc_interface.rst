@@ -281,11 +281,40 @@ driven by the same flops.
 Reset
 =====
 
-``rst_n`` resets every flop asynchronously and is released through a reset
-synchronizer, so the logic leaves reset two edges after ``rst_n`` rises. Edge
-0 is the first edge at which the logic is out of reset. After reset the state
-is STOPPED, every output is 0, the safe state is not initialized, and every
-register holds its reset value.
+``rst_n`` clears every flop asynchronously. It is released through a reset
+synchronizer with two chains of two flops each, both cleared by ``rst_n``.
+The logic is held in reset only while both chains hold it, so it leaves
+reset on the edge where the first chain releases. With both chains sampling
+``rst_n`` high first at edge ``e``, the logic leaves reset after edge
+``e + 1``, and edge 0, the first edge at which the logic is out of reset, is
+``e + 2``. A pulse of ``rst_n`` shorter than a cycle still clears both
+chains and resets everything. After reset the state is STOPPED, every output
+is 0, the safe state is not initialized, and every register holds its reset
+value.
+
+The chains are compared on every edge. They may differ for one cycle, as when
+one of them samples the release an edge late. Chains that differ at both
+``[E-2]`` and ``[E-1]`` are the fatal cause ``RESET_SYNC``, recorded and
+FAILED entered on edge E (see `Fatal causes`_). The block is never put into
+reset by one chain alone. Some cases, with edges counted as above:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - both chains release together
+     - edge 0 is ``e + 2``, no fault
+   * - one chain releases one edge later
+     - edge 0 is ``e + 2``, no fault
+   * - one chain releases two or more edges later
+     - edge 0 is ``e + 2``, ``RESET_SYNC`` and FAILED on edge ``e + 3``
+   * - after release, the second flop of one chain held low for n cycles
+       (``[t]`` to ``[t+n-1]``)
+     - n = 1: no effect. n >= 2: ``RESET_SYNC`` and FAILED on edge ``t + 2``
+   * - after release, the first flop of one chain held low for n cycles
+       (``[t]`` to ``[t+n-1]``)
+     - n = 1: no effect. n >= 2: ``RESET_SYNC`` and FAILED on edge ``t + 3``
 
 No port accepts a transfer while the logic is in reset: ``m_req_ready_o``,
 ``sys_req_valid_o`` and ``pready`` are 0, and read and write responses that
@@ -442,12 +471,22 @@ System port
 -----------
 
 ``sys_req_*`` come from one request register. A request stays on the port,
-unchanged, until ``sys_req_ready_i`` is 1 at an edge. The register takes a
-new request at an edge at which it is empty or its request is accepted. A
-read that leaves the request buffer at that edge takes it first, and a write
-at the store queue head that may issue takes it only when no read leaves.
-While the register is free, a write that may issue therefore waits only at
-edges at which a read leaves the buffer.
+unchanged, until ``sys_req_ready_i`` is 1 at an edge. The register is free at
+an edge at which it is empty or its request is accepted, and it then takes at
+most one new request. A write at the store queue head may issue when it is
+checked, released and its parity is good. At a free edge E:
+
+#. If the head write may issue and it was passed over at an earlier free
+   edge, it takes the register, and no read leaves the request buffer on E.
+#. Otherwise a read that can leave the request buffer takes the register.
+#. Otherwise a head write that may issue takes it.
+
+The head write is passed over at E when it may issue at E and a read takes
+the register instead. It keeps that mark until it issues, through stalled
+edges of the system and through a stop. A write that may issue therefore
+waits at most one free edge for reads, and a program that polls normal memory
+cannot hold back its own earlier write. A read held back by the rule stays at
+the buffer head and leaves at the next free edge.
 
 With the system always ready and no same-word hold, M's requests are accepted
 at one per cycle for reads, writes and any mix of the two, as long as the read
@@ -653,6 +692,147 @@ unless a commit writes the PC on that edge.
 
 Restore reads correct on the fly but do not write back.
 
+Upset protection
+================
+
+Every flop of jf_lsc is covered by the compare, checked, or masked by design.
+An upset in a flop covered by the compare makes the check of a cycle fail, so
+the pair freezes and rolls back as for a core fault. A checked flop carries
+parity or a copy, and an error is a fatal cause. A masked flop is rewritten
+before it is used. The microarchitecture document lists every flop group with
+its class.
+
+Fatal causes
+------------
+
+Each fatal cause sets its bit in ``STATUS`` and enters FAILED, in every state
+but ISOLATED and FAILED (see `Transitions`_). A group "checked every edge" is
+checked at edge E from its value at ``[E-1]``, and an error is recorded and
+FAILED entered on edge ``E + 1``. A value deposited after edge t is therefore
+recorded on edge ``t + 2``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - cause
+     - ``STATUS`` bit
+     - flops
+     - check
+   * - 0
+     - ``ECC``
+     - 8
+     - safe state
+     - see `Safe state protection`_
+   * - 1
+     - ``QUEUE_PARITY``
+     - 9
+     - store queue entries
+     - see `Store queue`_
+   * - 2
+     - ``STATE_PARITY``
+     - 10
+     - recovery state
+     - see `States`_
+   * - 3
+     - ``REPLAY``
+     - 11
+     - none, a replay address that differs
+     - see `Device reads and replay`_
+   * - 4
+     - ``RESET_SYNC``
+     - 24
+     - reset synchronizer chains
+     - see `Reset`_, FAILED on the edge after the second cycle of difference
+   * - 5
+     - ``QUEUE_CONTROL``
+     - 25
+     - store queue valid bits, read and write pointers, entry count, check
+       and release counts, the passed-over mark of the head write and the
+       drained flag, with an inverted copy of the group
+     - every edge
+   * - 6
+     - ``REQUEST_PARITY``
+     - 26
+     - request buffer entries, one parity bit each over direction, address,
+       data, strobes and the device flag, and the buffer's control (valid,
+       ready and checked bits, same-word masks, count of reads gone
+       unchecked), with an inverted copy of the group
+     - the control every edge. An entry at the buffer head at edge E when it
+       leaves the buffer on E or is a device read waiting for nothing but
+       its parity (checked, queue empty, port register empty, no read
+       outstanding). A device read whose entry fails does not issue
+   * - 7
+     - ``PORT_PARITY``
+     - 27
+     - system port register (valid, direction, address, data, strobes), one
+       parity bit
+     - every edge
+   * - 8
+     - ``READ_PARITY``
+     - 28
+     - read tracker (reads in flight, outstanding and dropped, device read
+       in flight, replay valid and answer, zero hold) and the replay
+       register (address, data, error), one parity bit over the group
+     - every edge
+   * - 9
+     - ``CONFIG_PARITY``
+     - 29
+     - ``BOOT_PC``, ``DEV0_BASE``, ``DEV0_MASK``, ``DEV1_BASE``,
+       ``DEV1_MASK``, one parity bit each, set by every write, one parity
+       bit over ``CTRL.SCRUB_EN`` and ``IRQ_ENABLE``, and an inverted copy
+       of every status register (``SYNDROME``, ``MISMATCH_CYCLE``,
+       ``MISMATCH_COUNT``, ``ECC_CORRECTED``, ``BUS_ERROR``, the self-test
+       result, ``IRQ_STATUS``, the cycle counter and its latch) and of the
+       interrupt flops
+     - every edge
+   * - 10
+     - ``RESTORE_PARITY``
+     - 30
+     - restore beat register (valid, PC flag, index, data), one parity bit
+     - every edge, but recorded and FAILED entered on edge E itself, so a
+       restore that ends on E enters FAILED instead of RUN or ACKED and the
+       cores never run on a bad beat
+   * - 11
+     - ``CONTROL_PARITY``
+     - 31
+     - the recovery controller's run, stop, restore, freeze, pending,
+       ``mismatch_o``, ``fatal_o`` and ``rb_ack_o`` flops and the recorded
+       causes, one parity bit
+     - every edge
+
+Every parity bit and copy is loaded with the value its group takes on the
+same edge, so no fault-free sequence raises a cause. Two causes on
+one edge set both bits.
+
+Covered by the compare
+----------------------
+
+The valid and fire bits of the delay line carry a parity bit from the input
+of the delay line to the compare input, where it joins the parity already
+carried with the compared data. The parity at the input also covers
+``m_in_o``, which carries a parity bit of its own. The valid bits of the
+compare input, group flag and check registers each have a copy. A stop clears
+the valid, fire and parity bits together. In RUN an error makes a check a
+mismatch on the edges below, unless a stop clears the cycle first. The
+syndrome of such a mismatch can have no group flag set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - flops, flipped after edge t
+     - mismatch checked on edge
+   * - ``m_in_o`` or its parity
+     - ``t + LAG + 3`` (the check of M's cycle ``t + 1``)
+   * - valid, fire or parity bit of delay stage k (0 to ``LAG - 1``)
+     - ``t + LAG - k + 2``
+   * - compare input valid bit or its copy
+     - ``t + 2``
+   * - group flag register valid bit or its copy
+     - ``t + 1``
+   * - check register valid bit or its copy
+     - ``t + 1``, the check at ``[t]`` does not commit
+
 Self-test
 =========
 
@@ -723,8 +903,8 @@ Register map
      - ``STATUS``
      - RO
      - 0
-     - ``STATE`` [2:0], ``CAUSE`` [11:8] (sticky, one bit per fatal cause:
-       ``ECC`` 0, ``QUEUE_PARITY`` 1, ``STATE_PARITY`` 2, ``REPLAY`` 3),
+     - ``STATE`` [2:0], ``CAUSE`` [11:8] and ``CAUSE_HI`` [31:24] (sticky,
+       one bit per fatal cause, codes 0 to 3 and 4 to 11 of `Fatal causes`_),
        ``REPLAY`` [16] (a device read is in flight or its replay is held),
        ``HOLD`` [17] (the zero hold is set: 1 from the stop edge until the
        edge on which the replay is released)
@@ -861,3 +1041,55 @@ Tests may force or deposit these flops, named relative to jf_lsc:
      - group flags, one per group
    * - ``u_ctrl.u_fcu_sync``
      - jf_ack_sync of ``{pair_isolate_i, rb_req_i}``, bit 0 ``rb_req_i``
+   * - ``u_reset_sync.u_chain_a.stage1_q``, ``stage2_q``, the same in
+       ``u_chain_b``
+     - first and second flop of each reset chain
+   * - ``u_lag.m_in_q``, ``u_lag.m_in_parity_q``
+     - ``m_in_o`` and its parity
+   * - ``u_lag.g_stage[k].valid_q``, ``fire_q``, ``parity_q``
+     - valid, fire and parity bit of delay stage k
+   * - ``u_cmp.valid_q``, ``u_cmp.valid_copy_n_q``
+     - compare input valid bit and its copy, which is stored inverted
+   * - ``u_cmp.flag_valid_q``, ``u_cmp.flag_valid_copy_n_q``
+     - group flag register valid bit and its inverted copy
+   * - ``u_cmp.chk_valid_q``, ``u_cmp.chk_valid_copy_n_q``
+     - check register valid bit and its inverted copy
+   * - ``u_bus.store_valid_q``, ``store_rd_q``, ``store_wr_q``,
+       ``store_count_q``, ``checked_q``, ``released_q``, ``write_first_q``,
+       ``drained_q``, ``control_copy_n_q``
+     - store queue control, the passed-over mark, the drained flag and the
+       group's inverted copy, which holds the same fields in that order from
+       the most significant bit
+   * - ``u_bus.u_reqbuf.head_q``, ``u_bus.u_reqbuf.tail_q``
+     - request buffer entries, 71 bits: direction [0], address [32:1], data
+       [64:33], strobes [68:65], device flag [69], parity [70]
+   * - ``u_bus.u_reqbuf.head_valid_q``, ``tail_valid_q``, ``ready_q``,
+       ``gone_q``, ``control_copy_n_q``
+     - request buffer control and its inverted copy
+   * - ``u_bus.sys_valid_q``, ``sys_write_q``, ``sys_addr_q``,
+       ``sys_wdata_q``, ``sys_strb_q``, ``sys_parity_q``
+     - system port register and its parity
+   * - ``u_bus.u_reads.flight_q``, ``out_q``, ``drop_q``, ``dev_q``,
+       ``replay_valid_q``, ``replay_addr_q``, ``replay_data_q``,
+       ``parity_q``
+     - read tracker, replay register and their parity
+   * - ``u_regs.boot_pc_q``, ``dev0_base_q``, ``dev0_mask_q``,
+       ``dev1_base_q``, ``dev1_mask_q``, ``config_parity_q``
+     - configuration registers and their parity bits, in that order from
+       bit 0
+   * - ``u_regs.scrub_en_q``, ``irq_enable_q``, ``control_parity_q``
+     - ``CTRL.SCRUB_EN``, ``IRQ_ENABLE`` and their parity
+   * - ``u_regs.<register>_q`` and ``u_regs.<register>_n_q`` for
+       ``cycle_lo``, ``cycle_hi``, ``cycle_hi_latch``, ``syndrome_valid``,
+       ``syndrome_flags``, ``mismatch_cycle_lo``, ``mismatch_cycle_hi``,
+       ``mismatch_count``, ``ecc_corrected``, ``bus_error``,
+       ``selftest_done``, ``selftest_pass``, ``irq_status``, ``failed``,
+       ``isolated``, ``irq``
+     - a status register and its inverted copy
+   * - ``u_ctrl.run_q``, ``stop_q``, ``restore_q``, ``freeze_mismatch_q``,
+       ``pending_q``, ``mismatch_q``, ``fatal_q``, ``rb_ack_q``,
+       ``cause_q``, ``control_parity_q``
+     - recovery controller flops covered by ``CONTROL_PARITY``
+   * - ``u_ckpt.restore_valid_q``, ``restore_pc_q``, ``restore_idx_q``,
+       ``restore_data_q``, ``restore_parity_q``
+     - restore beat register and its parity

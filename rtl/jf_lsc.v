@@ -97,6 +97,7 @@ module jf_lsc #(
   localparam integer NUM_GROUPS = (CMP_W + GROUP_W - 1) / GROUP_W;
 
   wire                  rst_sync_n;
+  wire                  reset_sync_err;
 
   // compare vectors
   wire [     CMP_W-1:0] m_vec;
@@ -104,6 +105,7 @@ module jf_lsc #(
   wire [     CMP_W-1:0] dm_vec;
   wire                  dm_fire;
   wire                  dm_valid;
+  wire                  dm_parity;
 
   // what M receives
   wire                  m_fire;
@@ -131,7 +133,7 @@ module jf_lsc #(
 
   // recovery control
   wire [   STATE_W-1:0] state;
-  wire [   CAUSE_W-1:0] cause;
+  wire [   FATAL_W-1:0] cause;
   wire                  stop;
   wire                  commit;
   wire                  restore;
@@ -142,6 +144,10 @@ module jf_lsc #(
   // bus unit status
   wire                  drained;
   wire                  queue_parity_err;
+  wire                  queue_control_err;
+  wire                  request_err;
+  wire                  port_err;
+  wire                  read_err;
   wire                  replay_fatal;
   wire                  replay_held;
   wire                  bus_error;
@@ -152,6 +158,7 @@ module jf_lsc #(
   wire [     IDX_W-1:0] restore_idx;
   wire [    WORD_W-1:0] restore_data;
   wire                  restore_done;
+  wire                  restore_err;
   wire                  ecc_corrected;
   wire                  ecc_fatal;
 
@@ -163,6 +170,7 @@ module jf_lsc #(
   wire [          31:0] dev0_mask;
   wire [          31:0] dev1_base;
   wire [          31:0] dev1_mask;
+  wire                  config_err;
   wire                  selftest_start;
   wire                  selftest_busy;
   wire                  selftest_done;
@@ -171,7 +179,8 @@ module jf_lsc #(
   jf_reset_sync u_reset_sync (
       .clk    (clk),
       .rst_n_i(rst_n),
-      .rst_n_o(rst_sync_n)
+      .rst_n_o(rst_sync_n),
+      .error_o(reset_sync_err)
   );
 
   // core outputs in compare order
@@ -226,6 +235,7 @@ module jf_lsc #(
       .dm_vec_o     (dm_vec),
       .dm_fire_o    (dm_fire),
       .dm_valid_o   (dm_valid),
+      .dm_parity_o  (dm_parity),
       .c_req_ready_o(c_req_ready_o),
       .c_rsp_valid_o(c_rsp_valid_o),
       .c_rsp_data_o (c_rsp_data_o),
@@ -243,6 +253,7 @@ module jf_lsc #(
       .dm_vec_i        (dm_vec),
       .dm_fire_i       (dm_fire),
       .dm_valid_i      (dm_valid),
+      .dm_parity_i     (dm_parity),
       .c_vec_i         (c_vec),
       .selftest_start_i(selftest_start),
       .mismatch_now_o  (mismatch_now),
@@ -266,46 +277,50 @@ module jf_lsc #(
       .STORE_DEPTH(STORE_DEPTH),
       .MAX_READS  (MAX_READS)
   ) u_bus (
-      .clk               (clk),
-      .rst_n             (rst_sync_n),
-      .stop_i            (stop),
-      .m_req_valid_i     (m_req_valid_i),
-      .m_req_write_i     (m_req_write_i),
-      .m_req_addr_i      (m_req_addr_i),
-      .m_req_wdata_i     (m_req_wdata_i),
-      .m_req_strb_i      (m_req_strb_i),
-      .m_req_ready_o     (m_req_ready),
-      .m_fire_o          (m_fire),
-      .m_rsp_valid_o     (m_rsp_valid),
-      .m_rsp_data_o      (m_rsp_data),
-      .m_rsp_error_o     (m_rsp_error),
-      .commit_i          (commit),
-      .chk_req_fire_i    (chk_req_fire),
-      .chk_req_write_i   (chk_req_write),
-      .chk_ret_valid_i   (chk_ret_valid),
-      .chk_ret_bus_i     (chk_ret_bus),
-      .dev0_base_i       (dev0_base),
-      .dev0_mask_i       (dev0_mask),
-      .dev1_base_i       (dev1_base),
-      .dev1_mask_i       (dev1_mask),
-      .sys_req_valid_o   (sys_req_valid_o),
-      .sys_req_ready_i   (sys_req_ready_i),
-      .sys_req_write_o   (sys_req_write_o),
-      .sys_req_addr_o    (sys_req_addr_o),
-      .sys_req_wdata_o   (sys_req_wdata_o),
-      .sys_req_strb_o    (sys_req_strb_o),
-      .sys_rsp_valid_i   (sys_rsp_valid_i),
-      .sys_rsp_data_i    (sys_rsp_data_i),
-      .sys_rsp_error_i   (sys_rsp_error_i),
-      .sys_wrsp_valid_i  (sys_wrsp_valid_i),
-      .sys_wrsp_error_i  (sys_wrsp_error_i),
-      .in_hold_o         (in_hold),
-      .hold_set_o        (hold_set),
-      .drained_o         (drained),
-      .queue_parity_err_o(queue_parity_err),
-      .replay_fatal_o    (replay_fatal),
-      .replay_held_o     (replay_held),
-      .bus_error_o       (bus_error)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .stop_i             (stop),
+      .m_req_valid_i      (m_req_valid_i),
+      .m_req_write_i      (m_req_write_i),
+      .m_req_addr_i       (m_req_addr_i),
+      .m_req_wdata_i      (m_req_wdata_i),
+      .m_req_strb_i       (m_req_strb_i),
+      .m_req_ready_o      (m_req_ready),
+      .m_fire_o           (m_fire),
+      .m_rsp_valid_o      (m_rsp_valid),
+      .m_rsp_data_o       (m_rsp_data),
+      .m_rsp_error_o      (m_rsp_error),
+      .commit_i           (commit),
+      .chk_req_fire_i     (chk_req_fire),
+      .chk_req_write_i    (chk_req_write),
+      .chk_ret_valid_i    (chk_ret_valid),
+      .chk_ret_bus_i      (chk_ret_bus),
+      .dev0_base_i        (dev0_base),
+      .dev0_mask_i        (dev0_mask),
+      .dev1_base_i        (dev1_base),
+      .dev1_mask_i        (dev1_mask),
+      .sys_req_valid_o    (sys_req_valid_o),
+      .sys_req_ready_i    (sys_req_ready_i),
+      .sys_req_write_o    (sys_req_write_o),
+      .sys_req_addr_o     (sys_req_addr_o),
+      .sys_req_wdata_o    (sys_req_wdata_o),
+      .sys_req_strb_o     (sys_req_strb_o),
+      .sys_rsp_valid_i    (sys_rsp_valid_i),
+      .sys_rsp_data_i     (sys_rsp_data_i),
+      .sys_rsp_error_i    (sys_rsp_error_i),
+      .sys_wrsp_valid_i   (sys_wrsp_valid_i),
+      .sys_wrsp_error_i   (sys_wrsp_error_i),
+      .in_hold_o          (in_hold),
+      .hold_set_o         (hold_set),
+      .drained_o          (drained),
+      .queue_parity_err_o (queue_parity_err),
+      .queue_control_err_o(queue_control_err),
+      .request_err_o      (request_err),
+      .port_err_o         (port_err),
+      .read_err_o         (read_err),
+      .replay_fatal_o     (replay_fatal),
+      .replay_held_o      (replay_held),
+      .bus_error_o        (bus_error)
   );
 
   jf_lsc_ckpt #(
@@ -328,36 +343,44 @@ module jf_lsc #(
       .restore_idx_o  (restore_idx),
       .restore_data_o (restore_data),
       .restore_done_o (restore_done),
+      .restore_err_o  (restore_err),
       .ecc_corrected_o(ecc_corrected),
       .ecc_fatal_o    (ecc_fatal)
   );
 
   jf_lsc_ctrl u_ctrl (
-      .clk               (clk),
-      .rst_n             (rst_sync_n),
-      .rb_req_i          (rb_req_i),
-      .pair_isolate_i    (pair_isolate_i),
-      .mismatch_now_i    (mismatch_now),
-      .chk_valid_i       (chk_valid),
-      .chk_clean_i       (chk_clean),
-      .start_i           (start),
-      .drained_i         (drained),
-      .restore_done_i    (restore_done),
-      .ecc_fatal_i       (ecc_fatal),
-      .queue_parity_err_i(queue_parity_err),
-      .replay_fatal_i    (replay_fatal),
-      .state_o           (state),
-      .cause_o           (cause),
-      .run_o             (m_run),
-      .stop_o            (stop),
-      .commit_o          (commit),
-      .restore_o         (restore),
-      .restore_init_o    (restore_init),
-      .freeze_mismatch_o (freeze_mismatch),
-      .sync_error_o      (sync_error),
-      .mismatch_o        (mismatch_o),
-      .fatal_o           (fatal_o),
-      .rb_ack_o          (rb_ack_o)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .rb_req_i           (rb_req_i),
+      .pair_isolate_i     (pair_isolate_i),
+      .mismatch_now_i     (mismatch_now),
+      .chk_valid_i        (chk_valid),
+      .chk_clean_i        (chk_clean),
+      .start_i            (start),
+      .drained_i          (drained),
+      .restore_done_i     (restore_done),
+      .ecc_fatal_i        (ecc_fatal),
+      .queue_parity_err_i (queue_parity_err),
+      .replay_fatal_i     (replay_fatal),
+      .reset_sync_err_i   (reset_sync_err),
+      .queue_control_err_i(queue_control_err),
+      .request_err_i      (request_err),
+      .port_err_i         (port_err),
+      .read_err_i         (read_err),
+      .config_err_i       (config_err),
+      .restore_err_i      (restore_err),
+      .state_o            (state),
+      .cause_o            (cause),
+      .run_o              (m_run),
+      .stop_o             (stop),
+      .commit_o           (commit),
+      .restore_o          (restore),
+      .restore_init_o     (restore_init),
+      .freeze_mismatch_o  (freeze_mismatch),
+      .sync_error_o       (sync_error),
+      .mismatch_o         (mismatch_o),
+      .fatal_o            (fatal_o),
+      .rb_ack_o           (rb_ack_o)
   );
 
   jf_lsc_regs #(
@@ -399,6 +422,7 @@ module jf_lsc #(
       .dev0_mask_o      (dev0_mask),
       .dev1_base_o      (dev1_base),
       .dev1_mask_o      (dev1_mask),
+      .config_err_o     (config_err),
       .selftest_start_o (selftest_start),
       .irq_o            (irq_o)
   );

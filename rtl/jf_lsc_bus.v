@@ -39,6 +39,10 @@ module jf_lsc_bus #(
     output wire        hold_set_o,
     output wire        drained_o,
     output wire        queue_parity_err_o,
+    output wire        queue_control_err_o,
+    output wire        request_err_o,
+    output wire        port_err_o,
+    output wire        read_err_o,
     output wire        replay_fatal_o,
     output wire        replay_held_o,
     output wire        bus_error_o
@@ -56,89 +60,108 @@ module jf_lsc_bus #(
   localparam [COUNT_W-1:0] COUNT_FULL = STORE_DEPTH[COUNT_W-1:0];
 
   // store queue
-  reg     [   STORE_DEPTH-1:0] store_valid_q;
-  reg     [              31:0] store_addr_q   [0:STORE_DEPTH-1];
-  reg     [              31:0] store_wdata_q  [0:STORE_DEPTH-1];
-  reg     [               3:0] store_strb_q   [0:STORE_DEPTH-1];
-  reg     [   STORE_DEPTH-1:0] store_parity_q;
-  reg     [         PTR_W-1:0] store_rd_q;
-  reg     [         PTR_W-1:0] store_wr_q;
-  reg     [       COUNT_W-1:0] store_count_q;
-  reg     [       COUNT_W-1:0] checked_q;
-  reg     [       COUNT_W-1:0] released_q;
+  reg     [          STORE_DEPTH-1:0] store_valid_q;
+  reg     [                     31:0] store_addr_q     [0:STORE_DEPTH-1];
+  reg     [                     31:0] store_wdata_q    [0:STORE_DEPTH-1];
+  reg     [                      3:0] store_strb_q     [0:STORE_DEPTH-1];
+  reg     [          STORE_DEPTH-1:0] store_parity_q;
+  reg     [                PTR_W-1:0] store_rd_q;
+  reg     [                PTR_W-1:0] store_wr_q;
+  reg     [              COUNT_W-1:0] store_count_q;
+  reg     [              COUNT_W-1:0] checked_q;
+  reg     [              COUNT_W-1:0] released_q;
 
-  reg     [   STORE_DEPTH-1:0] store_valid_d;
-  reg     [         PTR_W-1:0] store_wr_d;
-  reg     [       COUNT_W-1:0] store_count_d;
-  reg     [       COUNT_W-1:0] checked_d;
-  reg     [       COUNT_W-1:0] released_d;
-  wire    [         PTR_W-1:0] store_rd_d;
+  reg     [          STORE_DEPTH-1:0] store_valid_d;
+  reg     [                PTR_W-1:0] store_wr_d;
+  reg     [              COUNT_W-1:0] store_count_d;
+  reg     [              COUNT_W-1:0] checked_d;
+  reg     [              COUNT_W-1:0] released_d;
+  wire    [                PTR_W-1:0] store_rd_d;
+
+  // passed-over mark and the parity groups
+  reg                                 write_first_q;
+  reg     [STORE_DEPTH+5*COUNT_W-1:0] control_copy_n_q;
+  reg                                 sys_parity_q;
+  reg                                 control_err_q;
+  reg                                 request_err_q;
+  reg                                 port_err_q;
+  wire                                write_first_d;
+  wire                                drained_d;
+  reg                                 sys_write_d;
+  reg     [                     31:0] sys_addr_d;
+  reg     [                     31:0] sys_wdata_d;
+  reg     [                      3:0] sys_strb_d;
 
   // system port register
-  reg                          sys_valid_q;
-  reg                          sys_write_q;
-  reg     [              31:0] sys_addr_q;
-  reg     [              31:0] sys_wdata_q;
-  reg     [               3:0] sys_strb_q;
-  wire                         sys_valid_d;
+  reg                                 sys_valid_q;
+  reg                                 sys_write_q;
+  reg     [                     31:0] sys_addr_q;
+  reg     [                     31:0] sys_wdata_q;
+  reg     [                      3:0] sys_strb_q;
+  wire                                sys_valid_d;
 
-  reg                          parity_err_q;
-  reg                          drained_q;
-  reg                          bus_error_q;
+  reg                                 parity_err_q;
+  reg                                 drained_q;
+  reg                                 bus_error_q;
 
   // request buffer head
-  wire                         buf_valid;
-  wire                         buf_write;
-  wire                         buf_dev;
-  wire                         buf_checked;
-  wire                         buf_hold;
-  wire    [              31:0] buf_addr;
-  wire    [              31:0] buf_wdata;
-  wire    [               3:0] buf_strb;
-  wire                         buf_parity;
-  wire    [               1:0] buf_kept;
-  wire                         buf_empty_next;
-  reg     [STORE_DEPTH*30-1:0] store_words;
-  reg     [   STORE_DEPTH-1:0] enq_slot;
+  wire                                buf_valid;
+  wire                                buf_write;
+  wire                                buf_dev;
+  wire                                buf_checked;
+  wire                                buf_hold;
+  wire    [                     31:0] buf_addr;
+  wire    [                     31:0] buf_wdata;
+  wire    [                      3:0] buf_strb;
+  wire                                buf_parity;
+  wire                                buf_bad;
+  wire                                buf_control_err;
+  wire    [                      1:0] buf_kept;
+  wire                                buf_empty_next;
+  reg     [       STORE_DEPTH*30-1:0] store_words;
+  reg     [          STORE_DEPTH-1:0] enq_slot;
 
   // read tracker
-  wire                         read_room;
-  wire                         reads_idle;
-  wire                         out_empty_next;
-  wire                         replay_valid;
-  wire                         replay_go;
+  wire                                read_room;
+  wire                                reads_idle;
+  wire                                out_empty_next;
+  wire                                replay_valid;
+  wire                                replay_go;
+  wire                                read_err;
 
-  wire                         commit;
-  wire                         check_write;
-  wire                         check_read;
-  wire                         ret_bus;
-  wire                         release_write;
+  wire                                commit;
+  wire                                check_write;
+  wire                                check_read;
+  wire                                ret_bus;
+  wire                                release_write;
 
-  wire    [              31:0] head_addr;
-  wire    [              31:0] head_wdata;
-  wire    [               3:0] head_strb;
-  wire                         head_present;
-  wire                         head_cleared;
-  wire                         head_bad;
-  wire                         port_free;
-  wire                         write_go;
-  wire                         enq;
-  wire                         read_go;
-  wire                         dev_ready;
-  wire                         dev_go;
-  wire                         pop;
-  wire                         read_accept;
+  wire    [                     31:0] head_addr;
+  wire    [                     31:0] head_wdata;
+  wire    [                      3:0] head_strb;
+  wire                                head_present;
+  wire                                head_cleared;
+  wire                                head_bad;
+  wire                                head_ok;
+  wire                                port_free;
+  wire                                write_go;
+  wire                                enq;
+  wire                                read_go;
+  wire                                dev_ready;
+  wire                                dev_ok;
+  wire                                dev_go;
+  wire                                pop;
+  wire                                read_accept;
 
-  wire    [       COUNT_W-1:0] done;
-  wire    [       COUNT_W-1:0] keep_queue;
-  wire    [       COUNT_W-1:0] keep_room;
-  wire    [               1:0] keep_buf;
-  reg     [   STORE_DEPTH-1:0] keep_slot;
-  reg     [         PTR_W-1:0] position;
+  wire    [              COUNT_W-1:0] done;
+  wire    [              COUNT_W-1:0] keep_queue;
+  wire    [              COUNT_W-1:0] keep_room;
+  wire    [                      1:0] keep_buf;
+  reg     [          STORE_DEPTH-1:0] keep_slot;
+  reg     [                PTR_W-1:0] position;
 
-  integer                      slot;
-  integer                      place;
-  integer                      entry;
+  integer                             slot;
+  integer                             place;
+  integer                             entry;
 
   // A commit never meets a stop because the state has already left RUN.
   // Gating it anyway keeps the counts kept at the stop exact.
@@ -187,6 +210,8 @@ module jf_lsc_bus #(
       .head_wdata_o  (buf_wdata),
       .head_strb_o   (buf_strb),
       .head_parity_o (buf_parity),
+      .head_bad_o    (buf_bad),
+      .control_err_o (buf_control_err),
       .kept_o        (buf_kept),
       .empty_next_o  (buf_empty_next)
   );
@@ -199,18 +224,23 @@ module jf_lsc_bus #(
   assign head_cleared = head_present & ((checked_q != COUNT_ZERO) | check_write) &
       ((released_q != COUNT_ZERO) | release_write);
   assign head_bad = store_parity_q[store_rd_q] ^ (^{1'b1, head_addr, head_wdata, head_strb});
+  assign head_ok = head_cleared & ~head_bad;
 
   // Port arbitration, a read leaving the buffer first. A write that waits
   // only stays in the queue, while a read that waits fills the request buffer
-  // and costs M a cycle. It also keeps the commit off the path into the
+  // and costs M a cycle. A write that lost the port once takes it at the next
+  // free edge. That mark is a flop, so the commit stays off the path into the
   // request buffer's entries.
   assign port_free = ~sys_valid_q | sys_req_ready_i;
-  assign read_go = buf_valid & ~buf_write & ~buf_dev & ~buf_hold & read_room & port_free & ~stop_i;
-  assign write_go = head_cleared & ~head_bad & port_free & ~read_go;
+  assign read_go = buf_valid & ~buf_write & ~buf_dev & ~buf_hold & read_room & port_free &
+      ~write_first_q & ~stop_i;
+  assign write_go = head_ok & port_free & ~read_go;
+  assign write_first_d = (write_first_q | (head_ok & port_free & read_go)) & ~write_go;
   assign enq = buf_valid & buf_write & (store_count_q != COUNT_FULL) & ~stop_i;
   assign dev_ready = buf_valid & ~buf_write & buf_dev & buf_checked & ~sys_valid_q &
       (store_count_q == COUNT_ZERO) & reads_idle & ~stop_i;
-  assign dev_go = dev_ready & ~replay_valid;
+  assign dev_ok = dev_ready & ~buf_bad;
+  assign dev_go = dev_ok & ~replay_valid;
   assign pop = enq | read_go | dev_go | replay_go;
   assign read_accept = sys_valid_q & ~sys_write_q & sys_req_ready_i;
 
@@ -223,7 +253,7 @@ module jf_lsc_bus #(
       .load_i          (read_go | dev_go),
       .load_dev_i      (dev_go),
       .accept_i        (read_accept),
-      .dev_ready_i     (dev_ready),
+      .dev_ready_i     (dev_ok),
       .dev_addr_i      (buf_addr),
       .release_i       (ret_bus),
       .sys_rsp_valid_i (sys_rsp_valid_i),
@@ -240,7 +270,8 @@ module jf_lsc_bus #(
       .in_hold_o       (in_hold_o),
       .hold_set_o      (hold_set_o),
       .replay_held_o   (replay_held_o),
-      .replay_fatal_o  (replay_fatal_o)
+      .replay_fatal_o  (replay_fatal_o),
+      .parity_err_o    (read_err)
   );
 
   // Checks and releases come in queue order, so the writes both checked and
@@ -311,7 +342,7 @@ module jf_lsc_bus #(
         store_addr_q[store_wr_q]   <= buf_addr;
         store_wdata_q[store_wr_q]  <= buf_wdata;
         store_strb_q[store_wr_q]   <= buf_strb;
-        store_parity_q[store_wr_q] <= buf_parity;
+        store_parity_q[store_wr_q] <= buf_parity ^ buf_dev;
       end
       store_valid_q <= store_valid_d;
       store_rd_q    <= store_rd_d;
@@ -325,6 +356,24 @@ module jf_lsc_bus #(
   // system port register, reads carry no data or strobes
   assign sys_valid_d = write_go | read_go | dev_go | (sys_valid_q & ~sys_req_ready_i);
 
+  always @* begin
+    sys_write_d = sys_write_q;
+    sys_addr_d  = sys_addr_q;
+    sys_wdata_d = sys_wdata_q;
+    sys_strb_d  = sys_strb_q;
+    if (read_go || dev_go) begin
+      sys_write_d = 1'b0;
+      sys_addr_d  = buf_addr;
+      sys_wdata_d = 32'd0;
+      sys_strb_d  = 4'd0;
+    end else if (write_go) begin
+      sys_write_d = 1'b1;
+      sys_addr_d  = head_addr;
+      sys_wdata_d = head_wdata;
+      sys_strb_d  = head_strb;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sys_valid_q <= 1'b0;
@@ -334,17 +383,10 @@ module jf_lsc_bus #(
       sys_strb_q  <= 4'd0;
     end else begin
       sys_valid_q <= sys_valid_d;
-      if (read_go || dev_go) begin
-        sys_write_q <= 1'b0;
-        sys_addr_q  <= buf_addr;
-        sys_wdata_q <= 32'd0;
-        sys_strb_q  <= 4'd0;
-      end else if (write_go) begin
-        sys_write_q <= 1'b1;
-        sys_addr_q  <= head_addr;
-        sys_wdata_q <= head_wdata;
-        sys_strb_q  <= head_strb;
-      end
+      sys_write_q <= sys_write_d;
+      sys_addr_q  <= sys_addr_d;
+      sys_wdata_q <= sys_wdata_d;
+      sys_strb_q  <= sys_strb_d;
     end
   end
 
@@ -356,8 +398,34 @@ module jf_lsc_bus #(
       bus_error_q  <= 1'b0;
     end else begin
       parity_err_q <= head_cleared & head_bad;
-      drained_q <= ~sys_valid_d & out_empty_next & (store_count_d == COUNT_ZERO) & buf_empty_next;
+      drained_q <= drained_d;
       bus_error_q <= sys_wrsp_valid_i & sys_wrsp_error_i;
+    end
+  end
+
+  assign drained_d = ~sys_valid_d & out_empty_next & (store_count_d == COUNT_ZERO) & buf_empty_next;
+
+  // Checks. The queue control and port register are checked every cycle, a
+  // buffer entry as it leaves or before a device read issues. The queue
+  // control keeps an inverted copy rather than a parity bit, because a parity
+  // tree behind the drained and count logic does not fit the cycle.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_first_q    <= 1'b0;
+      control_copy_n_q <= {(STORE_DEPTH + 5 * COUNT_W) {1'b1}};
+      sys_parity_q     <= 1'b0;
+      control_err_q    <= 1'b0;
+      request_err_q    <= 1'b0;
+      port_err_q       <= 1'b0;
+    end else begin
+      write_first_q <= write_first_d;
+      control_copy_n_q <= ~{store_valid_d, store_rd_d, store_wr_d, store_count_d, checked_d,
+                            released_d, write_first_d, drained_d};
+      sys_parity_q <= ^{sys_valid_d, sys_write_d, sys_addr_d, sys_wdata_d, sys_strb_d};
+      control_err_q <= ~&({store_valid_q, store_rd_q, store_wr_q, store_count_q, checked_q,
+                           released_q, write_first_q, drained_q} ^ control_copy_n_q);
+      request_err_q <= (pop | dev_ready) & buf_bad;
+      port_err_q <= ^{sys_valid_q, sys_write_q, sys_addr_q, sys_wdata_q, sys_strb_q, sys_parity_q};
     end
   end
 
@@ -367,6 +435,10 @@ module jf_lsc_bus #(
   assign sys_req_wdata_o = sys_wdata_q;
   assign sys_req_strb_o = sys_strb_q;
   assign queue_parity_err_o = parity_err_q;
+  assign queue_control_err_o = control_err_q;
+  assign request_err_o = request_err_q | buf_control_err;
+  assign port_err_o = port_err_q;
+  assign read_err_o = read_err;
   assign drained_o = drained_q;
   assign bus_error_o = bus_error_q;
 

@@ -24,7 +24,8 @@ module jf_lsc_bus_reads #(
     output wire        in_hold_o,
     output wire        hold_set_o,
     output wire        replay_held_o,
-    output wire        replay_fatal_o
+    output wire        replay_fatal_o,
+    output wire        parity_err_o
 );
 
   // one spare bit so that MAX_READS 1 still gets a two-bit count
@@ -46,10 +47,18 @@ module jf_lsc_bus_reads #(
   reg                replay_rsp_q;
   reg                hold_q;
   reg                fatal_q;
+  reg                parity_q;
+  reg                parity_err_q;
 
   wire [COUNT_W-1:0] flight_d;
   wire [COUNT_W-1:0] out_d;
   wire [COUNT_W-1:0] drop_d;
+  reg                dev_d;
+  reg                replay_valid_d;
+  reg  [       31:0] replay_addr_d;
+  reg  [       31:0] replay_data_d;
+  reg                replay_error_d;
+  reg                hold_d;
 
   wire               take;
   wire               dropped;
@@ -77,6 +86,36 @@ module jf_lsc_bus_reads #(
   assign replay_go = dev_ready_i & replay_valid_q & addr_same;
   assign replay_bad = dev_ready_i & replay_valid_q & ~addr_same;
 
+  always @* begin
+    dev_d          = dev_q;
+    replay_valid_d = replay_valid_q;
+    replay_addr_d  = replay_addr_q;
+    replay_data_d  = replay_data_q;
+    replay_error_d = replay_error_q;
+    hold_d         = hold_q;
+
+    if (load_dev_i) begin
+      dev_d         = 1'b1;
+      replay_addr_d = dev_addr_i;
+    end else if (fill) begin
+      dev_d = 1'b0;
+    end
+
+    if (fill) begin
+      replay_valid_d = 1'b1;
+      replay_data_d  = sys_rsp_data_i;
+      replay_error_d = sys_rsp_error_i;
+    end else if (release_i) begin
+      replay_valid_d = 1'b0;
+    end
+
+    if (release_i && replay_valid_q) begin
+      hold_d = 1'b0;
+    end else if (stop_i && reserved) begin
+      hold_d = 1'b1;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flight_q       <= COUNT_ZERO;
@@ -90,33 +129,24 @@ module jf_lsc_bus_reads #(
       replay_rsp_q   <= 1'b0;
       hold_q         <= 1'b0;
       fatal_q        <= 1'b0;
+      parity_q       <= 1'b0;
+      parity_err_q   <= 1'b0;
     end else begin
-      flight_q     <= flight_d;
-      out_q        <= out_d;
-      drop_q       <= drop_d;
+      flight_q <= flight_d;
+      out_q <= out_d;
+      drop_q <= drop_d;
+      dev_q <= dev_d;
+      replay_valid_q <= replay_valid_d;
+      replay_addr_q <= replay_addr_d;
+      replay_data_q <= replay_data_d;
+      replay_error_q <= replay_error_d;
       replay_rsp_q <= replay_go;
-      fatal_q      <= replay_bad;
-
-      if (load_dev_i) begin
-        dev_q         <= 1'b1;
-        replay_addr_q <= dev_addr_i;
-      end else if (fill) begin
-        dev_q <= 1'b0;
-      end
-
-      if (fill) begin
-        replay_valid_q <= 1'b1;
-        replay_data_q  <= sys_rsp_data_i;
-        replay_error_q <= sys_rsp_error_i;
-      end else if (release_i) begin
-        replay_valid_q <= 1'b0;
-      end
-
-      if (release_i && replay_valid_q) begin
-        hold_q <= 1'b0;
-      end else if (stop_i && reserved) begin
-        hold_q <= 1'b1;
-      end
+      hold_q <= hold_d;
+      fatal_q <= replay_bad;
+      parity_q       <= ^{flight_d, out_d, drop_d, dev_d, replay_valid_d, replay_addr_d, replay_data_d,
+          replay_error_d, replay_go, hold_d};
+      parity_err_q   <= ^{flight_q, out_q, drop_q, dev_q, replay_valid_q, replay_addr_q, replay_data_q,
+          replay_error_q, replay_rsp_q, hold_q, parity_q};
     end
   end
 
@@ -138,5 +168,6 @@ module jf_lsc_bus_reads #(
   assign hold_set_o = hold_q;
   assign replay_held_o = reserved;
   assign replay_fatal_o = fatal_q;
+  assign parity_err_o = parity_err_q;
 
 endmodule

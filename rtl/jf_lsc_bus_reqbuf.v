@@ -30,6 +30,8 @@ module jf_lsc_bus_reqbuf #(
     output wire [              31:0] head_wdata_o,
     output wire [               3:0] head_strb_o,
     output wire                      head_parity_o,
+    output wire                      head_bad_o,
+    output wire                      control_err_o,
     output wire [               1:0] kept_o,
     output wire                      empty_next_o
 );
@@ -41,57 +43,60 @@ module jf_lsc_bus_reqbuf #(
 
   localparam integer ENTRY_W = 1 + 1 + 32 + 32 + 4 + 1;
 
-  reg                       ready_q;
-  reg                       head_valid_q;
-  reg                       tail_valid_q;
-  reg     [    ENTRY_W-1:0] head_q;
-  reg     [    ENTRY_W-1:0] tail_q;
-  reg                       head_checked_q;
-  reg                       tail_checked_q;
-  reg     [STORE_DEPTH-1:0] head_mask_q;
-  reg     [STORE_DEPTH-1:0] tail_mask_q;
-  reg                       tail_same_q;
-  reg     [     GONE_W-1:0] gone_q;
+  reg                                ready_q;
+  reg                                head_valid_q;
+  reg                                tail_valid_q;
+  reg     [             ENTRY_W-1:0] head_q;
+  reg     [             ENTRY_W-1:0] tail_q;
+  reg                                head_checked_q;
+  reg                                tail_checked_q;
+  reg     [         STORE_DEPTH-1:0] head_mask_q;
+  reg     [         STORE_DEPTH-1:0] tail_mask_q;
+  reg                                tail_same_q;
+  reg     [              GONE_W-1:0] gone_q;
+  reg     [STORE_DEPTH*2+GONE_W+5:0] control_copy_n_q;
+  reg                                control_err_q;
 
-  reg                       head_valid_d;
-  reg                       tail_valid_d;
-  reg     [    ENTRY_W-1:0] head_d;
-  reg     [    ENTRY_W-1:0] tail_d;
-  reg                       head_checked_d;
-  reg                       tail_checked_d;
-  reg     [STORE_DEPTH-1:0] head_mask_d;
-  reg     [STORE_DEPTH-1:0] tail_mask_d;
-  reg                       tail_same_d;
-  wire    [     GONE_W-1:0] gone_d;
+  reg                                head_valid_d;
+  reg                                tail_valid_d;
+  reg     [             ENTRY_W-1:0] head_d;
+  reg     [             ENTRY_W-1:0] tail_d;
+  reg                                head_checked_d;
+  reg                                tail_checked_d;
+  reg     [         STORE_DEPTH-1:0] head_mask_d;
+  reg     [         STORE_DEPTH-1:0] tail_mask_d;
+  reg                                tail_same_d;
+  wire    [              GONE_W-1:0] gone_d;
+  wire                               ready_d;
 
-  wire                      fire;
-  wire                      in_dev;
-  wire                      in_parity;
-  wire    [    ENTRY_W-1:0] in_entry;
-  reg     [STORE_DEPTH-1:0] in_hits;
-  wire                      in_same;
-  wire    [STORE_DEPTH-1:0] enq_bits;
+  wire                               fire;
+  wire                               in_dev;
+  wire                               in_parity;
+  wire    [             ENTRY_W-1:0] in_entry;
+  reg     [         STORE_DEPTH-1:0] in_hits;
+  wire                               in_same;
+  wire    [         STORE_DEPTH-1:0] enq_bits;
 
-  wire                      head_write;
-  wire                      tail_write;
-  wire                      to_gone;
-  wire                      head_wants;
-  wire                      tail_wants;
-  wire                      to_head;
-  wire                      to_tail;
-  wire                      head_checked_now;
-  wire                      tail_checked_now;
-  wire                      leave_unchecked;
-  wire                      keep_head;
-  wire                      keep_tail;
+  wire                               head_write;
+  wire                               tail_write;
+  wire                               to_gone;
+  wire                               head_wants;
+  wire                               tail_wants;
+  wire                               to_head;
+  wire                               to_tail;
+  wire                               head_checked_now;
+  wire                               tail_checked_now;
+  wire                               leave_unchecked;
+  wire                               keep_head;
+  wire                               keep_tail;
 
-  integer                   slot;
+  integer                            slot;
 
   // arriving request, entry fields {parity, dev, strb, wdata, addr, write}
   assign fire = m_req_valid_i & ready_q;
   assign in_dev = (~|((m_req_addr_i ^ dev0_base_i) & dev0_mask_i) & |dev0_mask_i) |
       (~|((m_req_addr_i ^ dev1_base_i) & dev1_mask_i) & |dev1_mask_i);
-  assign in_parity = ^{m_req_write_i, m_req_addr_i, m_req_wdata_i, m_req_strb_i};
+  assign in_parity = ^{m_req_write_i, m_req_addr_i, m_req_wdata_i, m_req_strb_i, in_dev};
   assign in_entry = {in_parity, in_dev, m_req_strb_i, m_req_wdata_i, m_req_addr_i, m_req_write_i};
 
   // same-word compare against every queue slot, registered per entry
@@ -178,7 +183,7 @@ module jf_lsc_bus_reqbuf #(
       tail_same_q    <= 1'b0;
       gone_q         <= {GONE_W{1'b0}};
     end else begin
-      ready_q        <= ~tail_valid_d;
+      ready_q        <= ready_d;
       head_valid_q   <= head_valid_d;
       tail_valid_q   <= tail_valid_d;
       head_q         <= head_d;
@@ -192,6 +197,22 @@ module jf_lsc_bus_reqbuf #(
     end
   end
 
+  // An inverted copy of the control, checked every cycle. A parity tree
+  // behind the pop and same-word logic does not fit the cycle.
+  assign ready_d = ~tail_valid_d;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      control_copy_n_q <= {(STORE_DEPTH * 2 + GONE_W + 6) {1'b1}};
+      control_err_q    <= 1'b0;
+    end else begin
+      control_copy_n_q <= ~{ready_d, head_valid_d, tail_valid_d, head_checked_d, tail_checked_d,
+                            head_mask_d, tail_mask_d, tail_same_d, gone_d};
+      control_err_q <= ~&({ready_q, head_valid_q, tail_valid_q, head_checked_q, tail_checked_q,
+                           head_mask_q, tail_mask_q, tail_same_q, gone_q} ^ control_copy_n_q);
+    end
+  end
+
   assign ready_o = ready_q;
   assign fire_o = fire;
   assign head_valid_o = head_valid_q;
@@ -201,6 +222,8 @@ module jf_lsc_bus_reqbuf #(
   assign head_strb_o = head_q[68:65];
   assign head_dev_o = head_q[69];
   assign head_parity_o = head_q[70];
+  assign head_bad_o = ^head_q;
+  assign control_err_o = control_err_q;
   assign head_checked_o = head_checked_q;
   assign head_hold_o = head_valid_q & ~head_write & |(head_mask_q & store_valid_i);
   assign kept_o = {1'b0, keep_head} + {1'b0, keep_tail};

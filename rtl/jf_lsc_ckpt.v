@@ -18,6 +18,7 @@ module jf_lsc_ckpt #(
     restore_idx_o,
     restore_data_o,
     restore_done_o,
+    restore_err_o,
     ecc_corrected_o,
     ecc_fatal_o
 );
@@ -55,6 +56,7 @@ module jf_lsc_ckpt #(
   output wire [IDX_W-1:0] restore_idx_o;
   output wire [WORD_W-1:0] restore_data_o;
   output wire restore_done_o;
+  output wire restore_err_o;
   output wire ecc_corrected_o;
   output wire ecc_fatal_o;
 
@@ -73,6 +75,7 @@ module jf_lsc_ckpt #(
   reg               restore_pc_q;
   reg  [ IDX_W-1:0] restore_idx_q;
   reg  [WORD_W-1:0] restore_data_q;
+  reg               restore_parity_q;
   reg               restore_done_q;
 
   reg  [STEP_W-1:0] step_d;
@@ -279,11 +282,21 @@ module jf_lsc_ckpt #(
     end
   end
 
+  // restore beat parity
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restore_parity_q <= 1'b0;
+    end else begin
+      restore_parity_q <= ^{beat_valid, beat_pc, beat_idx, beat_data};
+    end
+  end
+
   assign restore_valid_o = restore_valid_q;
   assign restore_pc_o = restore_pc_q;
   assign restore_idx_o = restore_idx_q;
   assign restore_data_o = restore_data_q;
   assign restore_done_o = restore_done_q;
+  assign restore_err_o = ^{restore_valid_q, restore_pc_q, restore_idx_q, restore_data_q, restore_parity_q};
   assign ecc_corrected_o = corrected;
   assign ecc_fatal_o = word_fatal || pc_double;
 

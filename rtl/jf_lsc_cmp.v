@@ -7,6 +7,7 @@ module jf_lsc_cmp #(
     dm_vec_i,
     dm_fire_i,
     dm_valid_i,
+    dm_parity_i,
     c_vec_i,
     selftest_start_i,
     mismatch_now_o,
@@ -52,6 +53,7 @@ module jf_lsc_cmp #(
   input wire [CMP_W-1:0] dm_vec_i;
   input wire dm_fire_i;
   input wire dm_valid_i;
+  input wire dm_parity_i;
   input wire [CMP_W-1:0] c_vec_i;
   input wire selftest_start_i;
   output wire mismatch_now_o;
@@ -95,6 +97,14 @@ module jf_lsc_cmp #(
   reg  [    CODE_W-1:0] chk_data_q;
   reg  [    CODE_W-1:0] chk_pc_q;
 
+  // Copies of the valid bits, and the delay line's parity error. The copies
+  // are stored inverted because synthesis merges a flop with an identical
+  // copy, keep or not.
+  reg                   valid_copy_n_q;
+  reg                   flag_valid_copy_n_q;
+  reg                   chk_valid_copy_n_q;
+  reg                   lag_err_q;
+
   // self-test
   reg                   busy_q;
   reg  [    STEP_W-1:0] step_q;
@@ -110,6 +120,12 @@ module jf_lsc_cmp #(
   wire [     PAD_W-1:0] m_d;
   wire [     PAD_W-1:0] c_d;
   wire                  fire_d;
+  wire                  lag_err;
+  wire                  valid_d;
+  wire                  path_err;
+  wire                  valid_copy;
+  wire                  flag_valid_copy;
+  wire                  chk_valid_copy;
 
   wire [     PAD_W-1:0] diff;
   wire [NUM_GROUPS-1:0] group_d;
@@ -118,6 +134,8 @@ module jf_lsc_cmp #(
   wire [    CODE_W-1:0] pc_code;
 
   wire                  ctl_err;
+  wire                  chk_ctl_err;
+  wire                  chk_valid_split;
   wire                  flagged;
   wire                  chk_valid_d;
   wire                  check_step;
@@ -142,6 +160,11 @@ module jf_lsc_cmp #(
   assign c_d = load_pattern ? pattern_c : {{(PAD_W - CMP_W) {1'b0}}, c_vec_i};
   assign fire_d = dm_fire_i & ~load_pattern;
 
+  // A delay-line parity error makes the cycle valid, so that it is checked
+  // and fails even when the upset cleared its valid bit.
+  assign lag_err = ^{dm_valid_i, dm_fire_i, dm_parity_i};
+  assign valid_d = (dm_valid_i | lag_err) & ~stop_i;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       m_q       <= {PAD_W{1'b0}};
@@ -154,11 +177,33 @@ module jf_lsc_cmp #(
       m_q       <= m_d;
       c_q       <= c_d;
       fire_q    <= fire_d;
-      valid_q   <= dm_valid_i & ~stop_i;
+      valid_q   <= valid_d;
       parity_q  <= ^{fire_d, m_d[CHECKED_W-1:0]};
       overlap_q <= dm_valid_i & load_pattern;
     end
   end
+
+  // valid copies
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_copy_n_q      <= 1'b1;
+      flag_valid_copy_n_q <= 1'b1;
+      chk_valid_copy_n_q  <= 1'b1;
+      lag_err_q           <= 1'b0;
+    end else begin
+      valid_copy_n_q      <= ~valid_d;
+      flag_valid_copy_n_q <= ~((valid_q | valid_copy) & ~stop_i);
+      chk_valid_copy_n_q  <= ~chk_valid_d;
+      lag_err_q           <= lag_err & ~stop_i;
+    end
+  end
+
+  assign valid_copy = ~valid_copy_n_q;
+  assign flag_valid_copy = ~flag_valid_copy_n_q;
+  assign chk_valid_copy = ~chk_valid_copy_n_q;
+
+  // copies that differ make the cycle valid and failed
+  assign path_err = lag_err_q | (valid_q ^ valid_copy);
 
   // group flags, parity check and encoding of the carried retire
   assign diff = m_q ^ c_q;
@@ -200,8 +245,8 @@ module jf_lsc_cmp #(
       flag_pc_q         <= {CODE_W{1'b0}};
     end else begin
       group_q           <= group_d;
-      flag_valid_q      <= valid_q & ~stop_i;
-      parity_err_q      <= (^{fire_q, m_q[CHECKED_W-1:0], parity_q}) | overlap_q;
+      flag_valid_q      <= (valid_q | valid_copy) & ~stop_i;
+      parity_err_q      <= (^{fire_q, m_q[CHECKED_W-1:0], parity_q}) | overlap_q | path_err;
       flag_ctl_q        <= ctl_d;
       flag_ctl_parity_q <= ^ctl_d;
       flag_data_q       <= data_code;
@@ -211,8 +256,8 @@ module jf_lsc_cmp #(
 
   // check, an upset in the carried control bits also reads as a mismatch
   assign ctl_err = ^{flag_ctl_q, flag_ctl_parity_q};
-  assign flagged = (|group_q) | parity_err_q | ctl_err;
-  assign chk_valid_d = flag_valid_q & ~stop_i;
+  assign flagged = (|group_q) | parity_err_q | ctl_err | (flag_valid_q ^ flag_valid_copy);
+  assign chk_valid_d = (flag_valid_q | flag_valid_copy) & ~stop_i;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -255,10 +300,13 @@ module jf_lsc_cmp #(
 
   assign mismatch_now_o = chk_valid_d & flagged;
   assign group_flags_o = group_q;
-  assign chk_valid_o = chk_valid_q;
-  // An upset of the carried control bits after the check withdraws the clean
-  // check, and the controller then freezes as for a mismatch.
-  assign chk_clean_o = chk_clean_q & ~(^{chk_ctl_q, chk_ctl_parity_q});
+  // An upset of the carried control bits or of one valid copy after the check
+  // withdraws the clean check, and the controller then freezes as for a
+  // mismatch.
+  assign chk_ctl_err = ^{chk_ctl_q, chk_ctl_parity_q};
+  assign chk_valid_split = chk_valid_q ^ chk_valid_copy;
+  assign chk_valid_o = chk_valid_q | chk_valid_copy;
+  assign chk_clean_o = chk_clean_q & ~chk_ctl_err & ~chk_valid_split;
   assign chk_req_fire_o = chk_ctl_q[0];
   assign chk_req_write_o = chk_ctl_q[1];
   assign chk_ret_valid_o = chk_ctl_q[2];

@@ -12,6 +12,13 @@ module jf_lsc_ctrl (
     ecc_fatal_i,
     queue_parity_err_i,
     replay_fatal_i,
+    reset_sync_err_i,
+    queue_control_err_i,
+    request_err_i,
+    port_err_i,
+    read_err_i,
+    config_err_i,
+    restore_err_i,
     state_o,
     cause_o,
     run_o,
@@ -44,8 +51,15 @@ module jf_lsc_ctrl (
   input wire ecc_fatal_i;
   input wire queue_parity_err_i;
   input wire replay_fatal_i;
+  input wire reset_sync_err_i;
+  input wire queue_control_err_i;
+  input wire request_err_i;
+  input wire port_err_i;
+  input wire read_err_i;
+  input wire config_err_i;
+  input wire restore_err_i;
   output wire [STATE_W-1:0] state_o;
-  output wire [CAUSE_W-1:0] cause_o;
+  output wire [FATAL_W-1:0] cause_o;
   output wire run_o;
   output wire stop_o;
   output wire commit_o;
@@ -60,7 +74,7 @@ module jf_lsc_ctrl (
   reg  [STATE_W-1:0] state_q;
   reg                init_q;
   reg                state_parity_q;
-  reg  [CAUSE_W-1:0] cause_q;
+  reg  [FATAL_W-1:0] cause_q;
   reg                run_q;
   reg                stop_q;
   reg                restore_q;
@@ -70,9 +84,19 @@ module jf_lsc_ctrl (
   reg                fatal_q;
   reg                rb_ack_q;
 
+  // parity over the other control flops and the recorded causes
+  reg                control_parity_q;
+  reg                control_err_q;
+  wire               restore_d;
+  wire               pending_d;
+  wire               mismatch_d;
+  wire               fatal_d;
+  wire               rb_ack_d;
+  wire [FATAL_W-1:0] cause_d;
+
   reg  [STATE_W-1:0] state_d;
   reg                init_d;
-  reg  [CAUSE_W-1:0] cause_set;
+  reg  [FATAL_W-1:0] cause_set;
 
   wire [        1:0] fcu_level;
   wire [        1:0] fcu_error;
@@ -101,7 +125,11 @@ module jf_lsc_ctrl (
   assign isolate_seen = fcu_level[1];
 
   assign parity_bad = state_parity_q ^ (^{state_q, init_q});
-  assign fatal_cause = ecc_fatal_i | queue_parity_err_i | replay_fatal_i;
+  // The reset chain and restore beat checks are not registered here. A bad
+  // last beat must stop the restart on the edge that would start the cores.
+  assign fatal_cause = ecc_fatal_i | queue_parity_err_i | replay_fatal_i | reset_sync_err_i |
+      queue_control_err_i | request_err_i | port_err_i | read_err_i | config_err_i | restore_err_i |
+      control_err_q;
   assign final_state = state_q == ST_ISOLATED || state_q == ST_FAILED;
 
   // a clean check withdrawn by the parity of its carried bits counts as well
@@ -150,11 +178,19 @@ module jf_lsc_ctrl (
 
   // sticky causes, recorded in every state
   always @* begin
-    cause_set                     = {CAUSE_W{1'b0}};
-    cause_set[CAUSE_ECC]          = ecc_fatal_i;
-    cause_set[CAUSE_QUEUE_PARITY] = queue_parity_err_i;
-    cause_set[CAUSE_STATE_PARITY] = parity_bad;
-    cause_set[CAUSE_REPLAY]       = replay_fatal_i;
+    cause_set                       = {FATAL_W{1'b0}};
+    cause_set[CAUSE_ECC]            = ecc_fatal_i;
+    cause_set[CAUSE_QUEUE_PARITY]   = queue_parity_err_i;
+    cause_set[CAUSE_STATE_PARITY]   = parity_bad;
+    cause_set[CAUSE_REPLAY]         = replay_fatal_i;
+    cause_set[CAUSE_RESET_SYNC]     = reset_sync_err_i;
+    cause_set[CAUSE_QUEUE_CONTROL]  = queue_control_err_i;
+    cause_set[CAUSE_REQUEST_PARITY] = request_err_i;
+    cause_set[CAUSE_PORT_PARITY]    = port_err_i;
+    cause_set[CAUSE_READ_PARITY]    = read_err_i;
+    cause_set[CAUSE_CONFIG_PARITY]  = config_err_i;
+    cause_set[CAUSE_RESTORE_PARITY] = restore_err_i;
+    cause_set[CAUSE_CONTROL_PARITY] = control_err_q;
   end
 
   // run stays high into the stop cycle, so the stop edge lowers it
@@ -168,7 +204,7 @@ module jf_lsc_ctrl (
       state_q           <= ST_STOPPED;
       init_q            <= 1'b0;
       state_parity_q    <= 1'b0;
-      cause_q           <= {CAUSE_W{1'b0}};
+      cause_q           <= {FATAL_W{1'b0}};
       run_q             <= 1'b0;
       stop_q            <= 1'b0;
       restore_q         <= 1'b0;
@@ -191,6 +227,25 @@ module jf_lsc_ctrl (
       mismatch_q        <= state_d == ST_FROZEN && (mismatch_q || pending_q);
       fatal_q           <= fatal_q || state_d == ST_FAILED;
       rb_ack_q          <= state_d == ST_ACKED;
+    end
+  end
+
+  assign restore_d = state_d == ST_RESTORE;
+  assign pending_d = freeze_mismatch_d && !rb_seen;
+  assign mismatch_d = state_d == ST_FROZEN && (mismatch_q || pending_q);
+  assign fatal_d = fatal_q || state_d == ST_FAILED;
+  assign rb_ack_d = state_d == ST_ACKED;
+  assign cause_d = cause_q | cause_set;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      control_parity_q <= 1'b0;
+      control_err_q    <= 1'b0;
+    end else begin
+      control_parity_q <= ^{run_d, stop_d, restore_d, freeze_mismatch_d, pending_d, mismatch_d, fatal_d,
+                            rb_ack_d, cause_d};
+      control_err_q <= ^{run_q, stop_q, restore_q, freeze_mismatch_q, pending_q, mismatch_q, fatal_q,
+                         rb_ack_q, cause_q, control_parity_q};
     end
   end
 

@@ -19,6 +19,7 @@ module jf_lsc_lag #(
     dm_vec_o,
     dm_fire_o,
     dm_valid_o,
+    dm_parity_o,
     c_req_ready_o,
     c_rsp_valid_o,
     c_rsp_data_o,
@@ -51,6 +52,7 @@ module jf_lsc_lag #(
   output wire [CMP_W-1:0] dm_vec_o;
   output wire dm_fire_o;
   output wire dm_valid_o;
+  output wire dm_parity_o;
   output wire c_req_ready_o;
   output wire c_rsp_valid_o;
   output wire [WORD_W-1:0] c_rsp_data_o;
@@ -59,28 +61,41 @@ module jf_lsc_lag #(
   output wire c_run_o;
 
   reg  [         IN_W-1:0] m_in_q;
+  reg                      m_in_parity_q;
 
+  wire [         IN_W-1:0] m_in_d;
+  wire                     m_in_err;
   wire [        INV_W-1:0] m_inv;
   wire [(LAG+1)*CMP_W-1:0] vec_chain;
   wire [            LAG:0] fire_chain;
   wire [            LAG:0] valid_chain;
+  wire [            LAG:0] parity_chain;
   wire [(LAG+1)*INV_W-1:0] inv_chain;
   wire [        INV_W-1:0] c_inv;
 
   // other inputs of M
+  assign m_in_d = in_hold_i ? {IN_W{1'b0}} : in_i;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      m_in_q <= {IN_W{1'b0}};
+      m_in_q        <= {IN_W{1'b0}};
+      m_in_parity_q <= 1'b0;
     end else begin
-      m_in_q <= in_hold_i ? {IN_W{1'b0}} : in_i;
+      m_in_q        <= m_in_d;
+      m_in_parity_q <= ^m_in_d;
     end
   end
+
+  // An upset in m_in_q reaches both cores alike, so the compare cannot see
+  // it. Its parity error is folded into the cycle's delay-line parity instead.
+  assign m_in_err = ^{m_in_q, m_in_parity_q};
 
   assign m_inv = {m_in_q, m_run_i, m_rsp_error_i, m_rsp_data_i, m_rsp_valid_i, m_req_ready_i};
 
   assign vec_chain[CMP_W-1:0] = m_vec_i;
   assign fire_chain[0] = m_fire_i;
   assign valid_chain[0] = m_run_i;
+  assign parity_chain[0] = m_run_i ^ m_fire_i ^ m_in_err;
   assign inv_chain[INV_W-1:0] = m_inv;
 
   // LAG stages each way, so that C's inputs and the compare input both land
@@ -91,18 +106,21 @@ module jf_lsc_lag #(
       reg [CMP_W-1:0] vec_q;
       reg             fire_q;
       reg             valid_q;
+      reg             parity_q;
       reg [INV_W-1:0] inv_q;
 
       // M's outputs, the vector itself is not cleared since valid gates it
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          vec_q   <= {CMP_W{1'b0}};
-          fire_q  <= 1'b0;
-          valid_q <= 1'b0;
+          vec_q    <= {CMP_W{1'b0}};
+          fire_q   <= 1'b0;
+          valid_q  <= 1'b0;
+          parity_q <= 1'b0;
         end else begin
-          vec_q   <= vec_chain[k*CMP_W+:CMP_W];
-          fire_q  <= fire_chain[k] & ~stop_i;
-          valid_q <= valid_chain[k] & ~stop_i;
+          vec_q    <= vec_chain[k*CMP_W+:CMP_W];
+          fire_q   <= fire_chain[k] & ~stop_i;
+          valid_q  <= valid_chain[k] & ~stop_i;
+          parity_q <= parity_chain[k] & ~stop_i;
         end
       end
 
@@ -120,6 +138,7 @@ module jf_lsc_lag #(
       assign vec_chain[(k+1)*CMP_W+:CMP_W] = vec_q;
       assign fire_chain[k+1] = fire_q;
       assign valid_chain[k+1] = valid_q;
+      assign parity_chain[k+1] = parity_q;
       assign inv_chain[(k+1)*INV_W+:INV_W] = inv_q;
     end
   endgenerate
@@ -130,6 +149,7 @@ module jf_lsc_lag #(
   assign dm_vec_o = vec_chain[LAG*CMP_W+:CMP_W];
   assign dm_fire_o = fire_chain[LAG];
   assign dm_valid_o = valid_chain[LAG];
+  assign dm_parity_o = parity_chain[LAG];
   assign c_req_ready_o = c_inv[INV_READY];
   assign c_rsp_valid_o = c_inv[INV_RSP_VALID];
   assign c_rsp_data_o = c_inv[INV_RSP_DATA_LSB+:WORD_W];

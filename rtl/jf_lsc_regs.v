@@ -37,6 +37,7 @@ module jf_lsc_regs #(
     dev0_mask_o,
     dev1_base_o,
     dev1_mask_o,
+    config_err_o,
     selftest_start_o,
     irq_o
 );
@@ -102,7 +103,7 @@ module jf_lsc_regs #(
   output wire [31:0] prdata;
   output wire pslverr;
   input wire [STATE_W-1:0] state_i;
-  input wire [CAUSE_W-1:0] cause_i;
+  input wire [FATAL_W-1:0] cause_i;
   input wire replay_held_i;
   input wire in_hold_i;
   input wire freeze_mismatch_i;
@@ -120,6 +121,7 @@ module jf_lsc_regs #(
   output wire [31:0] dev0_mask_o;
   output wire [31:0] dev1_base_o;
   output wire [31:0] dev1_mask_o;
+  output wire config_err_o;
   output wire selftest_start_o;
   output wire irq_o;
 
@@ -146,6 +148,28 @@ module jf_lsc_regs #(
   reg  [          31:0] dev0_mask_q;
   reg  [          31:0] dev1_base_q;
   reg  [          31:0] dev1_mask_q;
+  reg  [           4:0] config_parity_q;
+  reg                   config_err_q;
+
+  // parity of CTRL.SCRUB_EN and IRQ_ENABLE, inverted copies of the status
+  reg                   control_parity_q;
+  reg  [          31:0] cycle_lo_n_q;
+  reg  [          31:0] cycle_hi_n_q;
+  reg  [          31:0] cycle_hi_latch_n_q;
+  reg                   syndrome_valid_n_q;
+  reg  [NUM_GROUPS-1:0] syndrome_flags_n_q;
+  reg  [          31:0] mismatch_cycle_lo_n_q;
+  reg  [          31:0] mismatch_cycle_hi_n_q;
+  reg  [          31:0] mismatch_count_n_q;
+  reg  [          31:0] ecc_corrected_n_q;
+  reg                   bus_error_n_q;
+  reg                   selftest_done_n_q;
+  reg                   selftest_pass_n_q;
+  reg  [NUM_EVENTS-1:0] irq_status_n_q;
+  reg                   failed_n_q;
+  reg                   isolated_n_q;
+  reg                   irq_n_q;
+  wire                  status_err;
 
   // syndrome and counters
   reg  [NUM_GROUPS-1:0] flags_behind_q;
@@ -305,6 +329,7 @@ module jf_lsc_regs #(
       dev0_mask_q      <= 32'd0;
       dev1_base_q      <= 32'd0;
       dev1_mask_q      <= 32'd0;
+      config_parity_q  <= {4'd0, ^LSC_RST_BOOT_PC};
     end else begin
       start_q          <= cmd_start_q;
       selftest_start_q <= cmd_selftest_q;
@@ -312,22 +337,90 @@ module jf_lsc_regs #(
         scrub_en_q <= wr_data_q[LSC_CTRL_SCRUB_EN_BIT];
       end
       if (we_boot_pc) begin
-        boot_pc_q <= wr_data_q;
+        boot_pc_q          <= wr_data_q;
+        config_parity_q[0] <= ^wr_data_q;
       end
       if (we_dev0_base) begin
-        dev0_base_q <= wr_data_q;
+        dev0_base_q        <= wr_data_q;
+        config_parity_q[1] <= ^wr_data_q;
       end
       if (we_dev0_mask) begin
-        dev0_mask_q <= wr_data_q;
+        dev0_mask_q        <= wr_data_q;
+        config_parity_q[2] <= ^wr_data_q;
       end
       if (we_dev1_base) begin
-        dev1_base_q <= wr_data_q;
+        dev1_base_q        <= wr_data_q;
+        config_parity_q[3] <= ^wr_data_q;
       end
       if (we_dev1_mask) begin
-        dev1_mask_q <= wr_data_q;
+        dev1_mask_q        <= wr_data_q;
+        config_parity_q[4] <= ^wr_data_q;
       end
     end
   end
+
+  // control parity, written with the bits it covers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      control_parity_q <= 1'b0;
+    end else if (we_ctrl && we_irq_enable) begin
+      control_parity_q <= wr_data_q[LSC_CTRL_SCRUB_EN_BIT] ^ (^wr_data_q[NUM_EVENTS-1:0]);
+    end else if (we_ctrl) begin
+      control_parity_q <= wr_data_q[LSC_CTRL_SCRUB_EN_BIT] ^ (^irq_enable_q);
+    end else if (we_irq_enable) begin
+      control_parity_q <= scrub_en_q ^ (^wr_data_q[NUM_EVENTS-1:0]);
+    end
+  end
+
+  // configuration parity and status copies, checked every cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      config_err_q <= 1'b0;
+    end else begin
+      config_err_q <= (^{boot_pc_q, config_parity_q[0]}) | (^{dev0_base_q, config_parity_q[1]}) |
+          (^{dev0_mask_q, config_parity_q[2]}) | (^{dev1_base_q, config_parity_q[3]}) |
+          (^{dev1_mask_q, config_parity_q[4]}) | (^{scrub_en_q, irq_enable_q, control_parity_q}) |
+          status_err;
+    end
+  end
+
+  // A copy holds the inverse of its register, because synthesis would merge
+  // a plain copy with the register it copies.
+  assign status_err = ~&({
+    cycle_lo_q,
+    cycle_hi_q,
+    cycle_hi_latch_q,
+    syndrome_valid_q,
+    syndrome_flags_q,
+    mismatch_cycle_lo_q,
+    mismatch_cycle_hi_q,
+    mismatch_count_q,
+    ecc_corrected_q,
+    bus_error_q,
+    selftest_done_q,
+    selftest_pass_q,
+    irq_status_q,
+    failed_q,
+    isolated_q,
+    irq_q
+  } ^ {
+    cycle_lo_n_q,
+    cycle_hi_n_q,
+    cycle_hi_latch_n_q,
+    syndrome_valid_n_q,
+    syndrome_flags_n_q,
+    mismatch_cycle_lo_n_q,
+    mismatch_cycle_hi_n_q,
+    mismatch_count_n_q,
+    ecc_corrected_n_q,
+    bus_error_n_q,
+    selftest_done_n_q,
+    selftest_pass_n_q,
+    irq_status_n_q,
+    failed_n_q,
+    isolated_n_q,
+    irq_n_q
+  });
 
   // cycle counter, the upper half steps on the lower half's wrap
   assign cycle_carry = &cycle_lo_q;
@@ -344,6 +437,16 @@ module jf_lsc_regs #(
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_lo_n_q <= ~32'd0;
+      cycle_hi_n_q <= ~32'd0;
+    end else begin
+      cycle_lo_n_q <= ~(cycle_lo_q + 32'd1);
+      cycle_hi_n_q <= cycle_carry ? ~(cycle_hi_q + 32'd1) : ~cycle_hi_q;
+    end
+  end
+
   // the latch takes the upper half of the same count as the CYCLE_LO read
   assign rd_cycle_lo = (xfer_q == XFER_READ_WAIT) & ~read_bad_q & (rd_word_q == W_CYCLE_LO);
 
@@ -352,6 +455,14 @@ module jf_lsc_regs #(
       cycle_hi_latch_q <= 32'd0;
     end else if (rd_cycle_lo) begin
       cycle_hi_latch_q <= cycle_hi_q;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_hi_latch_n_q <= ~32'd0;
+    end else begin
+      cycle_hi_latch_n_q <= rd_cycle_lo ? ~cycle_hi_q : ~cycle_hi_latch_q;
     end
   end
 
@@ -381,6 +492,25 @@ module jf_lsc_regs #(
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      syndrome_valid_n_q    <= 1'b1;
+      syndrome_flags_n_q    <= {NUM_GROUPS{1'b1}};
+      mismatch_cycle_lo_n_q <= ~32'd0;
+      mismatch_cycle_hi_n_q <= ~32'd0;
+    end else if (capture) begin
+      syndrome_valid_n_q    <= 1'b0;
+      syndrome_flags_n_q    <= ~flags_behind_q;
+      mismatch_cycle_lo_n_q <= ~(cycle_lo_q - 32'd1);
+      mismatch_cycle_hi_n_q <= (cycle_lo_q == 32'd0) ? ~(cycle_hi_q - 32'd1) : ~cycle_hi_q;
+    end else begin
+      syndrome_valid_n_q    <= ~(syndrome_valid_q & ~clear_syndrome);
+      syndrome_flags_n_q    <= ~(syndrome_flags_q & {NUM_GROUPS{~clear_syndrome}});
+      mismatch_cycle_lo_n_q <= ~mismatch_cycle_lo_q;
+      mismatch_cycle_hi_n_q <= ~mismatch_cycle_hi_q;
+    end
+  end
+
   // saturating counters, an event on the edge of a clearing write counts once
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -402,6 +532,30 @@ module jf_lsc_regs #(
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mismatch_count_n_q <= ~32'd0;
+      ecc_corrected_n_q  <= ~32'd0;
+      bus_error_n_q      <= 1'b1;
+    end else begin
+      if (we_mismatch_count) begin
+        mismatch_count_n_q <= ~{31'd0, freeze_mismatch_i};
+      end else if (freeze_mismatch_i & ~(&mismatch_count_q)) begin
+        mismatch_count_n_q <= ~(mismatch_count_q + 32'd1);
+      end else begin
+        mismatch_count_n_q <= ~mismatch_count_q;
+      end
+      if (we_ecc_corrected) begin
+        ecc_corrected_n_q <= ~{31'd0, ecc_corrected_i};
+      end else if (ecc_corrected_i & ~(&ecc_corrected_q)) begin
+        ecc_corrected_n_q <= ~(ecc_corrected_q + 32'd1);
+      end else begin
+        ecc_corrected_n_q <= ~ecc_corrected_q;
+      end
+      bus_error_n_q <= ~(bus_error_i | (bus_error_q & ~clear_bus_error));
+    end
+  end
+
   // self-test result, cleared by the start
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -413,6 +567,22 @@ module jf_lsc_regs #(
     end else if (selftest_done_i) begin
       selftest_done_q <= 1'b1;
       selftest_pass_q <= selftest_pass_i;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      selftest_done_n_q <= 1'b1;
+      selftest_pass_n_q <= 1'b1;
+    end else if (cmd_selftest_q) begin
+      selftest_done_n_q <= 1'b1;
+      selftest_pass_n_q <= 1'b1;
+    end else if (selftest_done_i) begin
+      selftest_done_n_q <= 1'b0;
+      selftest_pass_n_q <= ~selftest_pass_i;
+    end else begin
+      selftest_done_n_q <= ~selftest_done_q;
+      selftest_pass_n_q <= ~selftest_pass_q;
     end
   end
 
@@ -446,6 +616,20 @@ module jf_lsc_regs #(
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_n_q <= {NUM_EVENTS{1'b1}};
+      failed_n_q     <= 1'b1;
+      isolated_n_q   <= 1'b1;
+      irq_n_q        <= 1'b1;
+    end else begin
+      irq_status_n_q <= ~((irq_status_q & ~irq_clear) | events);
+      failed_n_q     <= ~state_failed;
+      isolated_n_q   <= ~state_isolated;
+      irq_n_q        <= ~(|(irq_status_q & irq_enable_q));
+    end
+  end
+
   // read data, the state at the setup edge
   always @(*) begin
     read_value = 32'd0;
@@ -458,7 +642,8 @@ module jf_lsc_regs #(
       end
       W_STATUS: begin
         read_value[LSC_STATUS_STATE_LSB+:STATE_W] = state_i;
-        read_value[LSC_STATUS_CAUSE_LSB+:CAUSE_W] = cause_i;
+        read_value[LSC_STATUS_CAUSE_LSB+:CAUSE_W] = cause_i[CAUSE_W-1:0];
+        read_value[LSC_STATUS_CAUSE_HI_LSB+:CAUSE_HI_W] = cause_i[FATAL_W-1:CAUSE_W];
         read_value[LSC_STATUS_REPLAY_BIT] = replay_held_i;
         read_value[LSC_STATUS_HOLD_BIT] = in_hold_i;
       end
@@ -499,6 +684,7 @@ module jf_lsc_regs #(
   assign dev0_mask_o = dev0_mask_q;
   assign dev1_base_o = dev1_base_q;
   assign dev1_mask_o = dev1_mask_q;
+  assign config_err_o = config_err_q;
   assign selftest_start_o = selftest_start_q;
   assign irq_o = irq_q;
 

@@ -41,12 +41,23 @@ localparam [2:0] ST_ACKED = 3'd5;
 localparam [2:0] ST_ISOLATED = 3'd6;
 localparam [2:0] ST_FAILED = 3'd7;
 
-// fatal causes, one bit each
+// fatal causes, one bit each, the first CAUSE_W in STATUS.CAUSE and the
+// rest in STATUS.CAUSE_HI
 localparam integer CAUSE_W = 4;
+localparam integer CAUSE_HI_W = 8;
+localparam integer FATAL_W = CAUSE_W + CAUSE_HI_W;
 localparam integer CAUSE_ECC = 0;
 localparam integer CAUSE_QUEUE_PARITY = 1;
 localparam integer CAUSE_STATE_PARITY = 2;
 localparam integer CAUSE_REPLAY = 3;
+localparam integer CAUSE_RESET_SYNC = 4;
+localparam integer CAUSE_QUEUE_CONTROL = 5;
+localparam integer CAUSE_REQUEST_PARITY = 6;
+localparam integer CAUSE_PORT_PARITY = 7;
+localparam integer CAUSE_READ_PARITY = 8;
+localparam integer CAUSE_CONFIG_PARITY = 9;
+localparam integer CAUSE_RESTORE_PARITY = 10;
+localparam integer CAUSE_CONTROL_PARITY = 11;
 
 // interrupt events
 localparam integer EV_MISMATCH = 0;

@@ -39,6 +39,7 @@ localparam integer LSC_STATUS_STATE_LSB = 0;
 localparam integer LSC_STATUS_CAUSE_LSB = 8;
 localparam integer LSC_STATUS_REPLAY_BIT = 16;
 localparam integer LSC_STATUS_HOLD_BIT = 17;
+localparam integer LSC_STATUS_CAUSE_HI_LSB = 24;
 
 // SYNDROME
 localparam integer LSC_SYNDROME_VALID_BIT = 31;
