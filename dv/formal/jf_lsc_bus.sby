@@ -1,11 +1,14 @@
 # jf_lsc_bus at STORE_DEPTH 4 and LAG 1, MAX_READS 1 or 2, with the checker
 # that the jf_lsc testbench binds: writes issue in order, once and only after
 # their check and release, and device reads only after their check, behind
-# every older write, alone and once. prove1 and prove2 apply reset in the first
+# every older write, alone and once, and a checked and released write with
+# good parity that was passed over at a free port edge takes the port at the
+# next free edge. prove1 and prove2 apply reset in the first
 # step, reset1 and reset2 in any step, all unbounded by k-induction. bmc checks
 # the checker alone, without the induction invariants, to depth 16. cover
 # shows a full queue, a released write issued, a drop by a stop, a device read
-# issued and a device read answered from the replay after a restart.
+# issued, a device read answered from the replay after a restart and a
+# passed-over write at a free edge.
 [tasks]
 prove1
 prove2

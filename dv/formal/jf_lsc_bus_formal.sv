@@ -151,7 +151,8 @@ module jf_lsc_bus_formal #(
       .sys_req_addr (sys_req_addr_o),
       .sys_req_wdata(sys_req_wdata_o),
       .sys_req_strb (sys_req_strb_o),
-      .sys_rsp_valid(sys_rsp_valid_i)
+      .sys_rsp_valid(sys_rsp_valid_i),
+      .queue_head_ready(u_dut.head_ok)
   );
 
   // reset in the first step, and in any step for the reset tasks
@@ -625,6 +626,11 @@ module jf_lsc_bus_formal #(
               u_dut.u_reads.drop_q == FLIGHT_W'(u_checker.dropped_q) &&
               u_checker.dropped_q <= u_checker.outstanding_q + OUT_W'(port_read) &&
               u_checker.outstanding_q + OUT_W'(port_read) <= OUT_W'(MAX_READS));
+      // a head write passed over at the port is marked in the design
+      inv_write_passed :
+      assert ((!u_checker.write_passed_q || u_dut.write_first_q || u_checker.issue_write) &&
+              (!u_checker.write_candidate_q || u_checker.issue_write || u_dut.write_first_q));
+
       inv_replay :
       assert (u_dut.u_reads.dev_q == (replay == REPLAY_FLIGHT || u_checker.issue_dev) &&
               u_dut.u_reads.replay_valid_q == (replay == REPLAY_HELD) && replay != 2'd3 &&

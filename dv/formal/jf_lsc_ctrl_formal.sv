@@ -19,6 +19,8 @@ module jf_lsc_ctrl_formal #(
     input logic        drained,
     input logic        queue_parity_err,
     input logic        replay_fatal,
+    // reset chain, queue control, request, port, read and configuration checks
+    input logic [ 5:0] other_fatal,
     input logic [31:0] boot_pc,
     input logic        scrub_en
 );
@@ -31,7 +33,7 @@ module jf_lsc_ctrl_formal #(
   localparam int DRAIN_MAX = 4;
 
   logic [STATE_W-1:0] state;
-  logic [CAUSE_W-1:0] cause;
+  logic [FATAL_W-1:0] cause;
   logic               run;
   logic               stop;
   logic               commit;
@@ -48,6 +50,7 @@ module jf_lsc_ctrl_formal #(
   logic [  IDX_W-1:0] restore_idx;
   logic [ WORD_W-1:0] restore_data;
   logic               restore_done;
+  logic               restore_err;
   logic               ecc_corrected;
   logic               ecc_fatal;
 
@@ -71,6 +74,7 @@ module jf_lsc_ctrl_formal #(
       .restore_idx_o  (restore_idx),
       .restore_data_o (restore_data),
       .restore_done_o (restore_done),
+      .restore_err_o  (restore_err),
       .ecc_corrected_o(ecc_corrected),
       .ecc_fatal_o    (ecc_fatal)
   );
@@ -89,6 +93,13 @@ module jf_lsc_ctrl_formal #(
       .ecc_fatal_i       (ecc_fatal),
       .queue_parity_err_i(queue_parity_err),
       .replay_fatal_i    (replay_fatal),
+      .reset_sync_err_i  (other_fatal[0]),
+      .queue_control_err_i(other_fatal[1]),
+      .request_err_i     (other_fatal[2]),
+      .port_err_i        (other_fatal[3]),
+      .read_err_i        (other_fatal[4]),
+      .config_err_i      (other_fatal[5]),
+      .restore_err_i     (restore_err),
       .state_o           (state),
       .cause_o           (cause),
       .run_o             (run),
@@ -158,7 +169,7 @@ module jf_lsc_ctrl_formal #(
 
       // the pair is not isolated and the bus unit reports no fatal cause
       assume (!pair_isolate_i);
-      assume (!queue_parity_err && !replay_fatal);
+      assume (!queue_parity_err && !replay_fatal && other_fatal == '0);
 
       // the comparator hands over code words as its encoder makes them
       assume (clean_of(chk_ret_data) && clean_of(chk_ret_pc));
@@ -197,6 +208,12 @@ module jf_lsc_ctrl_formal #(
       p_restore_done :
       assert (state != ST_RESTORE || u_ckpt.restore_done_q == (u_ckpt.step_q == 7'(STATE_WORDS + 2)));
       p_step_copy : assert (u_ckpt.u_ckpt_checker.step == 8'(u_ckpt.step_q));
+      p_restore_parity : assert (!restore_err);
+      p_control_parity :
+      assert (!u_ctrl.control_err_q && !(^{u_ctrl.run_q, u_ctrl.stop_q, u_ctrl.restore_q,
+                                            u_ctrl.freeze_mismatch_q, u_ctrl.pending_q,
+                                            u_ctrl.mismatch_q, u_ctrl.fatal_q, u_ctrl.rb_ack_q,
+                                            u_ctrl.cause_q, u_ctrl.control_parity_q}));
       p_initialized :
       assert (state == ST_STOPPED ? !u_ckpt.initialized_q :
               (state == ST_DRAIN || state == ST_RESTORE) ? u_ckpt.initialized_q != restore_init :

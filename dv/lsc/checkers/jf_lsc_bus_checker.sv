@@ -29,7 +29,8 @@ module jf_lsc_bus_checker #(
     sys_req_addr,
     sys_req_wdata,
     sys_req_strb,
-    sys_rsp_valid
+    sys_rsp_valid,
+    queue_head_ready
 );
 
   // Every write the core has in flight fits, with one spare slot, so a tag
@@ -71,6 +72,8 @@ module jf_lsc_bus_checker #(
   input logic [31:0] sys_req_wdata;
   input logic [3:0] sys_req_strb;
   input logic sys_rsp_valid;
+  // the store queue head is a checked, released write with good parity
+  input logic queue_head_ready;
 
   // writes by tag: accepted, checked, released and issued in order
   logic [WTAG_W-1:0] write_accept_q;
@@ -96,6 +99,11 @@ module jf_lsc_bus_checker #(
   logic [OUT_W-1:0] dropped_q;
   logic [1:0] replay_q;
   logic [31:0] replay_addr_q;
+
+  // bounded write wait
+  logic write_candidate_q;
+  logic write_passed_q;
+  logic port_free;
 
   logic accept;
   logic accept_write;
@@ -151,6 +159,7 @@ module jf_lsc_bus_checker #(
   assign read_accept = sys_req_valid && sys_req_ready && !sys_req_write;
   assign taken = sys_rsp_valid && outstanding_q != '0;
   assign replay_answer = rsp_valid && !taken;
+  assign port_free = !sys_req_valid || sys_req_ready;
 
   // the oldest write and read not yet issued
   assign write_head = write_issue_q[WSLOT_W-1:0];
@@ -186,6 +195,8 @@ module jf_lsc_bus_checker #(
       read_issue_q    <= '0;
       port_held_q     <= 1'b0;
       port_busy_q     <= 1'b0;
+      write_candidate_q <= 1'b0;
+      write_passed_q  <= 1'b0;
       outstanding_q   <= '0;
       dropped_q       <= '0;
       replay_q        <= REPLAY_NONE;
@@ -203,6 +214,12 @@ module jf_lsc_bus_checker #(
     end else begin
       port_held_q   <= sys_req_valid && !sys_req_ready;
       port_busy_q   <= sys_req_valid;
+
+      // A ready head write at a free edge that is not on the port one edge
+      // later was passed over, and keeps that mark until it issues.
+      write_candidate_q <= port_free && queue_head_ready;
+      if (issue_write) write_passed_q <= 1'b0;
+      else if (write_candidate_q) write_passed_q <= 1'b1;
       outstanding_q <= outstanding_next;
 
       if (accept_write) begin
@@ -333,6 +350,11 @@ module jf_lsc_bus_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !release_write || write_release_q != write_accept_q)
   else $error("bus retire with no unreleased write and no replay");
 
+  a_write_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) !(write_candidate_q && write_passed_q) ||
+                   issue_write)
+  else $error("a write passed over once was passed over again at a free port edge");
+
   a_write_room :
   assert property (@(posedge clk) disable iff (!rst_n) write_pending < WTAG_W'(WRITE_SLOTS))
   else $error("%0d writes pending", write_pending);
@@ -355,6 +377,9 @@ module jf_lsc_bus_checker #(
 
   c_device_issued :
   cover property (@(posedge clk) disable iff (!rst_n) issue_dev);
+
+  c_write_passed :
+  cover property (@(posedge clk) disable iff (!rst_n) write_candidate_q && write_passed_q);
 
   c_replay_answer :
   cover property (@(posedge clk) disable iff (!rst_n) replay_answer);

@@ -16,6 +16,7 @@ module jf_lsc_cover_points (
     store_full,
     write_waiting,
     same_word_hold,
+    write_passed,
     stray_response,
     syndrome_capture,
     syndrome_clear
@@ -28,7 +29,7 @@ module jf_lsc_cover_points (
   input logic clk;
   input logic rst_n;
   input logic [STATE_W-1:0] state;
-  input logic [CAUSE_W-1:0] cause;
+  input logic [FATAL_W-1:0] cause;
   input logic rb_seen;
   input logic isolate_seen;
   input logic mismatch;
@@ -42,6 +43,7 @@ module jf_lsc_cover_points (
   input logic store_full;
   input logic write_waiting;
   input logic same_word_hold;
+  input logic write_passed;
   input logic stray_response;
   input logic syndrome_capture;
   input logic syndrome_clear;
@@ -54,7 +56,7 @@ module jf_lsc_cover_points (
   // previous state, and whether the pair has restarted from a rollback
   logic out_of_reset;
   logic [STATE_W-1:0] state_prev;
-  logic [CAUSE_W-1:0] cause_prev;
+  logic [FATAL_W-1:0] cause_prev;
   logic restarted;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -81,7 +83,7 @@ module jf_lsc_cover_points (
   end
 
   logic moved;
-  logic [CAUSE_W-1:0] cause_new;
+  logic [FATAL_W-1:0] cause_new;
 
   assign moved = out_of_reset && state != state_prev;
   assign cause_new = cause & ~cause_prev;
@@ -123,6 +125,30 @@ module jf_lsc_cover_points (
 
   cp_cause_replay :
   cover property (cause_new[CAUSE_REPLAY]);
+
+  cp_cause_reset_sync :
+  cover property (cause_new[CAUSE_RESET_SYNC]);
+
+  cp_cause_queue_control :
+  cover property (cause_new[CAUSE_QUEUE_CONTROL]);
+
+  cp_cause_request_parity :
+  cover property (cause_new[CAUSE_REQUEST_PARITY]);
+
+  cp_cause_port_parity :
+  cover property (cause_new[CAUSE_PORT_PARITY]);
+
+  cp_cause_read_parity :
+  cover property (cause_new[CAUSE_READ_PARITY]);
+
+  cp_cause_config_parity :
+  cover property (cause_new[CAUSE_CONFIG_PARITY]);
+
+  cp_cause_restore_parity :
+  cover property (cause_new[CAUSE_RESTORE_PARITY]);
+
+  cp_cause_control_parity :
+  cover property (cause_new[CAUSE_CONTROL_PARITY]);
 
   // transitions, named by the state left and the state entered
   cp_stopped_drain :
@@ -225,6 +251,10 @@ module jf_lsc_cover_points (
   cp_same_word_hold_full :
   cover property (same_word_hold && store_full);
 
+  // a cleared write that lost the port to a read
+  cp_write_passed :
+  cover property (write_passed);
+
   // a system response with no read outstanding
   cp_stray_response :
   cover property (stray_response);
@@ -253,6 +283,7 @@ bind jf_lsc jf_lsc_cover_points u_cover_points (
     .store_full      (u_bus.store_count_q == u_bus.COUNT_FULL),
     .write_waiting   (u_bus.buf_valid && u_bus.buf_write),
     .same_word_hold  (u_bus.buf_hold),
+    .write_passed    (u_bus.write_first_q),
     .stray_response  (sys_rsp_valid_i && !u_bus.u_reads.take),
     .syndrome_capture(u_regs.capture),
     .syndrome_clear  (u_regs.clear_syndrome)

@@ -17,6 +17,16 @@ bind jf_lsc_ctrl jf_lsc_ctrl_checker u_ctrl_checker (
     .ecc_fatal       (ecc_fatal_i),
     .queue_parity_err(queue_parity_err_i),
     .replay_fatal    (replay_fatal_i),
+    .other_fatal     ({
+      control_err_q,
+      restore_err_i,
+      config_err_i,
+      read_err_i,
+      port_err_i,
+      request_err_i,
+      queue_control_err_i,
+      reset_sync_err_i
+    }),
     .cause           (cause_o),
     .run             (run_o),
     .stop            (stop_o),

@@ -17,6 +17,7 @@ module jf_lsc_ctrl_checker (
     ecc_fatal,
     queue_parity_err,
     replay_fatal,
+    other_fatal,
     cause,
     run,
     stop,
@@ -50,7 +51,9 @@ module jf_lsc_ctrl_checker (
   input logic ecc_fatal;
   input logic queue_parity_err;
   input logic replay_fatal;
-  input logic [CAUSE_W-1:0] cause;
+  // causes 4 and up, in code order
+  input logic [CAUSE_HI_W-1:0] other_fatal;
+  input logic [FATAL_W-1:0] cause;
   input logic run;
   input logic stop;
   input logic commit;
@@ -62,13 +65,13 @@ module jf_lsc_ctrl_checker (
 
   // causes of this cycle
   wire parity_bad = state_parity ^ (^{state, start_up});
-  wire fatal_cause = ecc_fatal || queue_parity_err || replay_fatal;
+  wire fatal_cause = ecc_fatal || queue_parity_err || replay_fatal || |other_fatal;
   wire final_state = state == ST_ISOLATED || state == ST_FAILED;
 
   // a withdrawn clean check counts as a mismatch on the next edge
   wire checked_mismatch = mismatch_now || (chk_valid && !chk_clean);
 
-  wire [CAUSE_W-1:0] causes = {replay_fatal, parity_bad, queue_parity_err, ecc_fatal};
+  wire [FATAL_W-1:0] causes = {other_fatal, replay_fatal, parity_bad, queue_parity_err, ecc_fatal};
 
   // next state by the transition rules
   logic [STATE_W-1:0] next;
@@ -98,8 +101,8 @@ module jf_lsc_ctrl_checker (
   logic               rb_seen_prev2;
   logic               checked_mismatch_prev;
   logic               checked_mismatch_prev2;
-  logic [CAUSE_W-1:0] cause_prev;
-  logic [CAUSE_W-1:0] causes_prev;
+  logic [FATAL_W-1:0] cause_prev;
+  logic [FATAL_W-1:0] causes_prev;
   logic               mismatch_out_prev;
   logic [        2:0] rb_req_history;
   logic [        2:0] isolate_history;
