@@ -346,3 +346,60 @@ to ``dv/lsc/tests.list`` (run as ``lsc_<name>``) and ``dv/lsc/e2e/tests.list``.
      - The write rate is ``min(1, STORE_DEPTH / (RETIRE_DIST + LAG + 3))``,
        stated per build. The default build sustains one write per cycle.
      - ``throughput_writes`` on every build
+
+Amendments to the lockstep comparator
+-------------------------------------
+
+The bounded write wait, the upset protection classes and the two-chain reset
+synchronizer were reviewed against the architecture by one reviewer, who found
+no failing case in them. The rows below record the cases that the amendments
+close.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - LSC-6
+     - Reads take the system port ahead of cleared writes. A program that
+       polls normal memory in an unbroken run of reads, within
+       ``MAX_READS`` and a short read latency, holds back its own earlier
+       write with no bound.
+     - medium
+     - A cleared write at the queue head that lost the port to a read takes
+       it at the next free port edge, ahead of any read. The mark is a flop,
+       so the commit stays off the request buffer's path, and alternating
+       traffic keeps one request per cycle.
+     - ``write_wait_reads``, ``throughput_reads``, ``throughput_writes``,
+       ``make formal`` (``jf_lsc_bus`` prove and reset tasks, the bound
+       checker's ``a_write_wait``)
+   * - LSC-7
+     - Release 1 protected only the safe state, the store queue entries, the
+       recovery state and the compare data. An upset in the delay line or
+       compare valid bits, the bus unit's control, the system port register,
+       the read tracker and replay, the configuration registers or the
+       restore beat could drop a commit or let a wrong or unchecked access
+       reach the system unreported.
+     - high
+     - Every flop group is covered by the compare, checked or masked. The
+       valid and fire bits join the compare parity, the valid bits of the
+       compare path have inverted copies, the status registers have
+       inverted copies, and the other groups carry parity with a fatal cause
+       each. Groups still open are listed in the known issues.
+     - ``make campaign-lsc``, ``compare_covered_upsets``,
+       ``queue_control_fatal``, ``request_parity_fatal``,
+       ``port_parity_fatal``, ``read_parity_fatal``, ``config_parity_fatal``,
+       ``restore_parity_fatal``, ``control_parity_fatal``
+   * - LSC-8
+     - An upset in a reset synchronizer flop resets the whole block after
+       release and drops everything in flight.
+     - high
+     - Two chains, the block held in reset only while both hold it. Chains
+       that differ on two consecutive cycles are the fatal cause
+       ``RESET_SYNC``.
+     - ``reset_pulse``, ``reset_sync_release``, ``reset_sync_chains`` (a
+       chain flop forced low for 1, 2 and 5 cycles)

@@ -56,33 +56,31 @@ the mutants or reading, and limits of the checks, each with its reason.
        valid bit. On the min build the route from ISOLATED to the unused
        pair code cannot be reached, because its only pair cannot be isolated.
      - Found while writing the upset tests. Each needs a rule first.
-   * - jf_lsc has unprotected control flops: the valid and fire bits of the
-       delay line and compare path, the store queue's valid bits, pointers
-       and check and release counts, the system port register, the request
-       buffer's entries and control, the read tracker, the replay data, the
-       device region and ``BOOT_PC`` registers, and the restore beat
-       register. A single upset there can drop a commit or let a wrong or
-       unchecked access reach the system.
-     - The plan protects the safe state, the store queue entries, the
-       recovery state and the compare path only. A reach of its own for
-       jf_lsc's flops needs a campaign like Jackfish-FCU's.
-   * - In jf_lsc a cleared write waits at the store queue head for as long
-       as a read leaves the request buffer on every edge. Nothing is lost or
-       reordered, but a program that polls normal memory in an unbroken run
-       of reads, within ``MAX_READS`` and a short read latency, can hold back
-       its own earlier write with no fixed bound.
-     - Reads take the port first so that alternating traffic runs at one
-       request per cycle. A cleared write that lost the port on one edge
-       could take it on the next, which costs a read only when reads leave
-       on two edges in a row, but that rule is not in the specification or
-       the RTL yet.
-   * - jf_lsc's reference model does not follow the request buffer or the
-       queue contents, so reads going first and a write waiting only while a
-       read leaves are checked in ``store_full_same_word`` and the rate tests,
-       not under random traffic. ``STATUS.HOLD`` for a device read still in
-       flight at the stop, and ``m_in_o`` on the edge after the replay is
-       released, are not predicted.
-     - The model checks the system port's order by the commit rules only.
+   * - Some flop groups of jf_lsc are still open: the restore step, scrub
+       pointer and read flags of the safe state, the correction backlog, the
+       self-test flops, the ``CTRL`` and ``SELFTEST`` command flops and the
+       APB transfer flops. An upset there can skip or repeat a restore beat,
+       start the pair or a self-test, or answer one APB transfer wrongly.
+     - They are neither covered by the compare nor checked, and no campaign
+       has yet shown them masked.
+   * - In jf_lsc a normal read whose request buffer entry has a parity
+       error, and a request whose port register or read tracker is upset,
+       can reach the system on the edge the error is found, one edge before
+       FAILED stops the pair. An upset that sets the port register's valid
+       bit while it is empty repeats its last request, which can be a write,
+       and one that sets a request buffer valid bit can send a stale read.
+     - The parity checks are registered to keep the port paths short. A
+       device read is blocked by its entry check, because it is the one read
+       that must not repeat.
+   * - jf_lsc's reference model does not predict ``STATUS.HOLD`` for a
+       device read still in flight at the stop, or ``m_in_o`` on the edge
+       after the replay is released.
+     - The model checks these edges by the commit rules only.
+   * - After a test deposits a wrong value into a bus control flop of jf_lsc
+       (a store queue count, a request buffer flag or a read count), the
+       reference model stops predicting the system port until the next
+       reset. Only the commit checks run in that window.
+     - The specification leaves the port open until FAILED.
    * - The specification does not say on which edge a device read leaves the
        request buffer after its request is checked. The model takes the edge
        after the check register marks it, which the design does.
@@ -93,10 +91,18 @@ the mutants or reading, and limits of the checks, each with its reason.
        top-level reference model.
    * - Mutant 4 of jf_lsc's table is killed by the bus unit testbench's
        directed ``test_tail_checks`` at the max build only. The eqy proofs of
-       mutants 2, 13 and 27 run at the smallest sizes, and the proof of 27
-       compares the check's clean bit only while the check is valid, which is
-       how the controller reads it.
+       mutants 13, 27 and 41 run at the smallest sizes, and the proofs of 27
+       and 41 compare the check's clean bit, carried data and PC only while
+       the check or flag stage is valid, which is how the controller and the
+       safe state read them.
      - Larger proofs were not written.
+   * - Rows 38 and 39 of jf_lsc's mutant table (reset values of the request
+       buffer's tail and head entries) are not proved by ``lsc_reqbuf.eqy``,
+       which compares every register of the buffer, so ``make mutants``
+       fails on them. Both entries are read only while valid, so they are
+       equivalent at the bus unit, but no proof at that level was written.
+       Rows 35 and 42 are waived with their reasons.
+     - A bus-level eqy environment is needed.
    * - jf_lsc's proofs are of safety properties, apart from the bounded
        recovery time, so a bus unit that never releases a write passes them
        and only the tests catch it. The bus unit's ``bmc`` task reaches 16
@@ -115,9 +121,6 @@ the mutants or reading, and limits of the checks, each with its reason.
        2^32 cycles.
      - No test holds that many corrections, and the cycle counter is not in
        the specification's test access table, so it cannot be preset.
-   * - jf_lsc's bound checkers do not run at the end-to-end level with
-       Jackfish-FCU.
-     - The end-to-end build does not read ``dv/lsc/checkers/checkers.f``.
    * - An upset in a flop of the reset synchronizer resets the whole block,
        which clears the log, the events and ``INTFAULT``.
      - The reset synchronizer is not protected.

@@ -526,9 +526,10 @@ System port and read tracker
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``sys_req_*`` come from one register. It is loaded when it is empty or accepted
-on the same edge, by a normal read leaving the request buffer first, then a
-cleared write. A device read loads it only when it is empty and the queue is
-empty. A read loads zero data and strobes.
+on the same edge, by a cleared write that was passed over before, then a
+normal read leaving the request buffer, then any cleared write. A device read
+loads it only when it is empty and the queue is empty. A read loads zero data
+and strobes.
 
 Reads go first because a read that waits keeps the request buffer full, so
 ``m_req_ready_o`` falls and M loses a cycle, while a cleared write that waits
@@ -536,9 +537,12 @@ only stays in the queue. With writes first, alternating reads and writes to
 distinct words would meet at the port every few writes and lose about one
 cycle in eleven at the default build. The order also keeps the commit out of
 the buffer's pop, so no path runs from the check register into the request
-buffer's entries. With the port free, a cleared write is held back only while
-a read leaves the buffer at every edge, which takes an unbroken run of reads
-within the read limit.
+buffer's entries. A cleared write that loses the port to a read sets
+``write_first_q``, which holds every normal read in the buffer until the write
+has issued. The flag is set from the commit but read only from its flop, so
+the pop still sees no commit. A write therefore waits at most one free port
+edge, and a read pays a cycle only when reads leave on two free edges in a
+row while a cleared write waits.
 
 The read tracker has three counts of ``ceil(log2(MAX_READS + 2))`` bits.
 
@@ -685,15 +689,33 @@ and ISOLATED, and ``irq_o`` is a flop.
 Protection
 ----------
 
-The safe state, the carried retire, the store queue entries and the state
-register are protected by code or parity. An upset in a compared vector, in
-the delay line or at the compare input, reads as a mismatch and is recovered
-by a rollback. The
-control flops of the bus unit, the valid bits of the check path, the device
-regions and the restore beat carry no check, and a single upset there can drop
-a commit or let a wrong or unchecked access reach the system. The table marks
-these as missed. The builds hold 2,616 (min), 4,333 (default) and 6,845 (max)
-flops.
+Every flop group of ``jf_lsc`` is in one of three classes. A group covered by
+the compare turns an upset into a failed check of some cycle, so the pair
+rolls back. A checked group carries parity, a copy or SECDED, and an error is
+a fatal cause. A masked group is rewritten before it is used. Groups marked
+open below have none of the three yet and are listed as a known issue.
+
+Parity bits and inverted copies of the checked groups are loaded from the
+next-state value and checked behind the register on every edge, except the
+request buffer entries, which are checked as they leave the buffer and before
+a device read issues. The store queue control and the request buffer control
+keep an inverted copy instead of a parity bit, because a parity tree behind
+their next-state logic missed the 1.25 ns cycle by up to 95 ps in ``make
+synth-lsc``. With the copies the default build meets it with 17.5 ps of setup
+slack at the slow corner, the port register's parity being the worst path.
+Each check ends in an error flop, so the fatal cause is recorded one edge
+after the check. Two checks feed the controller without an error flop: the
+reset chain comparison, which is two gates, and the restore beat parity,
+which must stop the restart on the edge that would otherwise start the cores.
+No parity tree is registered in an extra stage. The widest is the read
+tracker's at 80 bits behind the replay data multiplexer.
+
+A passed-over write keeps its mark in ``write_first_q``, which blocks every
+normal read from the port until the write has issued. The mark comes from a
+flop, so the commit stays off the path into the request buffer's entries.
+
+The copies of the compare path valid bits are stored inverted, because
+synthesis merges a flop with an identical copy even when it carries ``keep``.
 
 .. list-table::
    :header-rows: 1
@@ -701,7 +723,7 @@ flops.
    * - unit
      - flops
      - bits (min, default, max)
-     - protection
+     - class and check
      - an upset is
    * - ``jf_lsc_lag``
      - M's compare vector, ``LAG`` stages
@@ -709,233 +731,204 @@ flops.
      - compare
      - a mismatch when the cycle is compared, masked otherwise
    * - ``jf_lsc_lag``
-     - accepted and valid bits, ``LAG`` stages
-     - 2, 4, 8
-     - none
-     - missed. A dropped bit loses that cycle's commit or request check while
-       the pair runs on, and an added accepted bit checks a write that was
-       never accepted.
+     - accepted, valid and parity bits, ``LAG`` stages
+     - 3, 6, 12
+     - compare, parity checked at the compare input
+     - a mismatch on the check of the cycle that carries it
    * - ``jf_lsc_lag``
      - M's inputs on the way to C, ``LAG`` stages
      - 37, 104, 272
      - compare
      - a mismatch once C's outputs differ, masked when C ignores the input
    * - ``jf_lsc_lag``
-     - M's other-input register
-     - 1, 16, 32
-     - none
-     - taken by M and C alike, so it acts as a one-cycle glitch on ``in_i``
+     - M's other-input register and its parity
+     - 2, 17, 33
+     - compare, parity folded into the delay line parity of the next cycle
+     - a mismatch on the check of M's cycle that saw it
    * - ``jf_lsc_cmp``
      - compare input registers
      - 320, 448, 576
      - compare, and parity over M's request and retire fields
      - a mismatch
    * - ``jf_lsc_cmp``
-     - accepted flag and parity bit at the compare input
-     - 2, 2, 2
-     - parity
+     - accepted flag and parity bit at the compare input, delay line error
+     - 3, 3, 3
+     - compare, parity
      - a mismatch
    * - ``jf_lsc_cmp``
-     - valid bits at the compare input, flag and check stages
-     - 3, 3, 3
-     - none
-     - missed. A dropped bit loses that cycle's check and commit. An added bit
-       covers a cycle in which M was stopped and commits nothing.
+     - valid bits at the compare input, flag and check stages, with a copy
+       each
+     - 6, 6, 6
+     - compare, copies compared
+     - a mismatch. At the check stage the clean check is withdrawn.
    * - ``jf_lsc_cmp``
      - group flags and the parity check result
      - 6, 8, 10
-     - none
+     - compare
      - a mismatch, recovered by a rollback
    * - ``jf_lsc_cmp``
      - control bits at the flag and check stages, each group with a parity
        bit
      - 24, 24, 24
-     - parity
+     - compare, parity
      - a mismatch at the flag stage. At the check stage the clean check is
        withdrawn, which is a mismatch one edge later.
    * - ``jf_lsc_cmp``
      - retire data and next PC at the flag and check stages
      - 156, 156, 156
-     - SECDED
+     - checked, SECDED
      - carried into the safe state and corrected there
    * - ``jf_lsc_cmp``
      - clean flag of the check
      - 1, 1, 1
-     - none
+     - masked or compare
      - masked when set, because the pair froze on that edge. When cleared, a
        mismatch.
    * - ``jf_lsc_cmp``
      - self-test busy flag, step and result
      - 8, 8, 8
-     - none
-     - a wrong self-test result. A false start in RUN replaces up to 35
-       cycles of compares with patterns that are neither checked nor
-       committed, and shows only as an unrequested ``SELFTEST_DONE`` event.
+     - open
+     - a wrong self-test result. A false start in RUN loads patterns over
+       running cycles, which fail their checks.
    * - ``jf_lsc_bus_reqbuf``
      - entries
      - 142, 142, 142
-     - parity over the write fields
-     - ``QUEUE_PARITY`` as a write issues. A flip in a read, in the device
-       flag or in a write's direction bit is missed.
+     - checked, ``REQUEST_PARITY`` as the entry leaves and before a device
+       read issues
+     - FAILED. A device read with a bad entry does not issue. A normal read
+       can reach the system on the edge its error is found.
    * - ``jf_lsc_bus_reqbuf``
      - ready, valid and check flags, same-word masks, count of reads gone
-       before their check
-     - 18, 26, 42
-     - none
-     - missed. It can lose a request, release a same-word read early or issue
-       a device read before its check.
+       before their check, their inverted copy and error flop
+     - 37, 53, 85
+     - checked, ``REQUEST_PARITY`` every edge
+     - FAILED
    * - ``jf_lsc_bus``
      - store queue entries
      - 276, 552, 1,104
-     - parity per entry
-     - ``QUEUE_PARITY`` as the entry issues, and the write does not issue
+     - checked, ``QUEUE_PARITY`` as the entry issues
+     - FAILED, and the write does not issue
    * - ``jf_lsc_bus``
      - store queue valid bits, pointers, occupancy, checked and released
-       counts
-     - 17, 26, 39
-     - none
-     - missed. It can issue a write before its check, drop one or issue one
-       twice.
+       counts, passed-over mark, drained flop, their inverted copy and error
+       flop
+     - 39, 57, 83
+     - checked, ``QUEUE_CONTROL`` every edge
+     - FAILED
    * - ``jf_lsc_bus``
-     - system port register
-     - 70, 70, 70
-     - none
-     - missed, a changed or extra request on the port
+     - system port register, parity and error flop
+     - 72, 72, 72
+     - checked, ``PORT_PARITY`` every edge
+     - FAILED. The request is on the port during the cycle it is found.
    * - ``jf_lsc_bus_reads``
-     - in-flight, outstanding and dropped counts
-     - 6, 9, 12
-     - none
-     - missed. A dropped response reaches M or a live one is withheld, and C
-       sees the same through the delay line.
-   * - ``jf_lsc_bus_reads``
-     - device read, replay held, replay answer and zero hold flags
-     - 4, 4, 4
-     - none
-     - missed. It can shift the write releases by one, answer M with no read,
-       or hold ``m_in_o`` at 0.
-   * - ``jf_lsc_bus_reads``
-     - replay address
-     - 32, 32, 32
-     - compare with the replayed read
-     - masked unless the pair restarts with the replay held, and then
-       ``REPLAY``
-   * - ``jf_lsc_bus_reads``
-     - replay data and error
-     - 33, 33, 33
-     - none
-     - masked unless the pair restarts with the replay held. Both cores then
-       take the wrong word (missed).
+     - in-flight, outstanding and dropped counts, device read, replay held,
+       replay answer and zero hold flags, replay address, data and error,
+       parity and error flop
+     - 77, 80, 83
+     - checked, ``READ_PARITY`` every edge
+     - FAILED
    * - ``jf_lsc_bus``, ``jf_lsc_bus_reads``
-     - queue parity error, replay error, drained and write error flops
-     - 4, 4, 4
-     - none
-     - a false ``QUEUE_PARITY``, ``REPLAY`` or ``BUS_ERROR``, or DRAIN ended
-       early
+     - queue parity error, replay error and write error flops
+     - 3, 3, 3
+     - masked or reported
+     - a false ``QUEUE_PARITY``, ``REPLAY`` or ``BUS_ERROR``
    * - ``jf_ram``
      - safe-state words
      - 624, 1,560, 2,496
-     - SECDED
+     - checked, SECDED
      - corrected by the next scrub or restore read and counted
    * - ``jf_ram``
      - read register
      - 39, 39, 39
-     - SECDED
+     - checked, SECDED
      - corrected as decoded, masked while no read is pending
    * - ``jf_lsc_ckpt``
      - PC register
      - 39, 39, 39
-     - SECDED
+     - checked, SECDED
      - corrected on the next edge and counted
    * - ``jf_lsc_ckpt``
      - restore step, scrub pointer, read flags and address, initialized and
        done flags
      - 22, 26, 26
-     - none
-     - missed. It can skip, repeat or misplace a restore beat or a scrub
-       write-back.
+     - open
+     - can skip, repeat or misplace a restore beat or a scrub write-back
    * - ``jf_lsc_ckpt``
      - owed corrections
      - 4, 4, 4
-     - none
+     - open
      - a wrong ``ECC_CORRECTED`` count
    * - ``jf_lsc_ckpt``
-     - restore beat register
-     - 40, 40, 40
-     - none
-     - missed, because both cores take the same beat
+     - restore beat register and parity
+     - 41, 41, 41
+     - checked, ``RESTORE_PARITY`` every edge
+     - FAILED on the edge of the check, before the cores run
    * - ``jf_lsc_ctrl``
      - state, start-up flag and parity bit
      - 5, 5, 5
-     - parity
-     - ``STATE_PARITY`` and FAILED on the next edge
+     - checked, ``STATE_PARITY``
+     - FAILED on the next edge
    * - ``jf_lsc_ctrl``
-     - fatal causes
-     - 4, 4, 4
-     - none
-     - a wrong ``STATUS.CAUSE``
-   * - ``jf_lsc_ctrl``
-     - run, stop and restore flops
-     - 3, 3, 3
-     - none
-     - missed. A false stop drops accepted requests and clears the delay line
-       while the pair runs on, and a run flip stops and restarts both cores.
-       A restore flip restarts the restore pass.
-   * - ``jf_lsc_ctrl``
-     - freeze and pending flags
-     - 2, 2, 2
-     - none
-     - a false count or syndrome, or a false ``mismatch_o`` while FROZEN
-   * - ``jf_lsc_ctrl``
-     - ``mismatch_o``, ``fatal_o`` and ``rb_ack_o`` flops
-     - 3, 3, 3
-     - none
-     - a false signal to Jackfish-FCU, handled by its own rules
+     - fatal causes, run, stop and restore flops, freeze and pending flags,
+       ``mismatch_o``, ``fatal_o`` and ``rb_ack_o`` flops, parity and error
+       flop
+     - 22, 22, 22
+     - checked, ``CONTROL_PARITY`` every edge
+     - FAILED. A false stop or run flip acts for one cycle before it is
+       found, and a false signal reaches Jackfish-FCU for that cycle.
    * - ``jf_ack_sync``
      - synchronizers, two chains of two flops per line
      - 8, 8, 8
-     - chains compared
+     - checked, chains compared
      - masked when it lasts one cycle, otherwise ``SYNC_ERROR``
    * - ``jf_ack_sync``
      - held copies, two per line
      - 4, 4, 4
-     - copies compared
+     - checked, copies compared
      - ``SYNC_ERROR``, and the level holds while the copies differ
    * - ``jf_ack_sync``
      - chain disagreement flags and the held level
      - 4, 4, 4
-     - none
+     - masked
      - masked
    * - ``jf_reset_sync``
-     - reset synchronizer
-     - 2, 2, 2
-     - none
-     - a reset of ``jf_lsc``, which drops everything in flight
+     - two chains of two flops
+     - 4, 4, 4
+     - checked, chains compared
+     - masked when it lasts one cycle, otherwise ``RESET_SYNC``. The block is
+       never reset by one chain.
+   * - ``jf_reset_sync``
+     - chain disagreement flag
+     - 1, 1, 1
+     - masked
+     - masked, or a detection one cycle early or late
    * - ``jf_lsc_regs``
      - transfer state, ``pready``, ``pslverr``, read data, captured write
        data and word selects
      - 80, 80, 80
-     - none
+     - open
      - a wrong APB transfer
    * - ``jf_lsc_regs``
      - ``CTRL`` and ``SELFTEST`` command flops and start pulses
      - 4, 4, 4
-     - none
-     - missed. A false start leaves STOPPED, and a false self-test start in
-       RUN acts as above.
+     - open
+     - a false start leaves STOPPED, and a false self-test start in RUN acts
+       as above
    * - ``jf_lsc_regs``
-     - ``CTRL.SCRUB_EN``, ``BOOT_PC``, device regions
-     - 161, 161, 161
-     - none
-     - missed. A region flip changes which reads are device reads, so a
-       device read can issue before its check and again after a rollback.
+     - ``BOOT_PC``, device regions, ``CTRL.SCRUB_EN``, ``IRQ_ENABLE``,
+       parity bits and error flop
+     - 175, 175, 175
+     - checked, ``CONFIG_PARITY`` every edge
+     - FAILED
    * - ``jf_lsc_regs``
      - syndrome, mismatch cycle, counters, ``BUS_ERROR``, cycle counter and
-       latch, self-test result
-     - 238, 242, 246
-     - none
-     - a wrong status value
+       latch, self-test result, interrupt status, edge flops and ``irq_o``,
+       each with an inverted copy
+     - 486, 490, 494
+     - checked, ``CONFIG_PARITY`` every edge
+     - FAILED
    * - ``jf_lsc_regs``
-     - interrupt enable, status, edge flops and ``irq_o``
-     - 17, 17, 17
-     - none
-     - a false or lost interrupt
+     - flags behind the check
+     - 5, 7, 9
+     - masked
+     - reloaded on every edge, wrong only when captured on that edge
