@@ -30,8 +30,8 @@ def yosys(out, stem, commands):
 def read_design(args, keep_hierarchy):
     generics = " ".join(f"-G{p}" for p in args.params.split())
     hierarchy = "--keep-hierarchy " if keep_hierarchy else ""
-    return (f"read_slang {hierarchy}--top jf_fcu -F {args.filelist} {args.macro_model} "
-            f"--blackboxed-module {MACRO} {generics}\nhierarchy -top jf_fcu\n")
+    return (f"read_slang {hierarchy}--top {args.top} -F {args.filelist} {args.macro_model} "
+            f"--blackboxed-module {MACRO} {generics}\nhierarchy -top {args.top}\n")
 
 
 def split_sigspec(signal):
@@ -101,7 +101,7 @@ def synthesize(args, liberty, stamp):
         return netlist
     dont_use = " ".join(f"-dont_use {cell}" for cell in DONT_USE)
     yosys(args.out, "netlist", read_design(args, True) +
-          "synth -top jf_fcu -noabc\n"
+          f"synth -top {args.top} -noabc {args.synth_options}\n"
           f"dfflibmap -liberty {liberty} {dont_use}\n"
           f"opt_clean\nwrite_json {netlist}\n")
     with open(stamp_file, "w") as f:
@@ -109,25 +109,26 @@ def synthesize(args, liberty, stamp):
     return netlist
 
 
+# a bit past the register's width comes from a recoded state register and has no RTL bit to flip
 def resolve(name, bit, registers):
     if name in registers and registers[name][1] == 0:
-        return (name, -1, bit)
+        return (name, -1, bit) if bit < registers[name][0] else None
     match = re.match(r"(.*)\[(\d+)\]$", name)
     if match and match.group(1) in registers and registers[match.group(1)][1] > 0:
-        return (match.group(1), int(match.group(2)), bit)
+        return (match.group(1), int(match.group(2)), bit) if bit < registers[match.group(1)][0] else None
     return None
 
 
 # every mapped flop cell of the netlist, traced back to the register bits it holds
-def netlist_sites(netlist, areas, registers):
+def netlist_sites(netlist, areas, registers, top):
     design = json.load(open(netlist))
     sites = []
     unresolved = []
     for module, body in design["modules"].items():
         if module.lstrip("\\") == MACRO and body.get("cells"):
-            sys.exit("sites: the log store maps to a RAM macro, which this campaign does not model")
+            sys.exit("sites: a RAM maps to a macro, which this campaign does not model")
         path = module.split("$", 1)[1] if "$" in module else module
-        prefix = "" if path == "jf_fcu" else path[len("jf_fcu."):] + "."
+        prefix = "" if path == top else path[len(top) + 1:] + "."
         names = collections.defaultdict(list)
         for name, net in body.get("netnames", {}).items():
             if net.get("hide_name"):
@@ -172,6 +173,9 @@ def main():
     parser.add_argument("--shape", type=float, required=True)
     parser.add_argument("--scale", type=float, required=True)
     parser.add_argument("--unit", choices=("cycles", "ns"), required=True)
+    parser.add_argument("--top", default="jf_fcu")
+    parser.add_argument("--period-ns", type=float, default=CLOCK_PERIOD_NS)
+    parser.add_argument("--synth-options", default="")
     args = parser.parse_args()
     if args.shape <= 0 or args.scale <= 0:
         sys.exit("sites: the Weibull shape and scale must be positive")
@@ -186,7 +190,7 @@ def main():
     os.makedirs(args.out, exist_ok=True)
 
     # synthesis is skipped while the RTL, the parameters and the library hash the same
-    digest = hashlib.sha256(args.params.encode())
+    digest = hashlib.sha256(" ".join((args.top, args.synth_options, args.params)).encode())
     root = os.path.dirname(os.path.abspath(args.filelist))
     for line in open(args.filelist):
         line = line.strip()
@@ -201,7 +205,7 @@ def main():
     registers = rtl_registers(args)
     areas = {cell: area for cell, area in liberty_areas(liberty).items()
              if cell.startswith(("DFF", "ASYNC_DFF", "DHL", "DLL"))}
-    sites = netlist_sites(synthesize(args, liberty, digest.hexdigest()), areas, registers)
+    sites = netlist_sites(synthesize(args, liberty, digest.hexdigest()), areas, registers, args.top)
 
     held = collections.Counter(target for site in sites for target in site[2])
     if any(count > 1 for count in held.values()):
@@ -237,16 +241,16 @@ def main():
     # Sites are weighted by area and durations drawn from a Weibull
     # distribution as in sections 6-1 and 6-2 of the thesis "Experimental
     # Assessment of Fault Coverage for Fault-Tolerant High-Performance
-    # Processors". A scale in ns is divided by the 480 MHz clock period, and
-    # every duration is rounded up to whole cycles, at least one. The draws
-    # are made in run order from a fixed seed.
+    # Processors". A scale in ns is divided by the clock period of the top,
+    # and every duration is rounded up to whole cycles, at least one. The
+    # draws are made in run order from a fixed seed.
     rng = random.Random(args.seed)
     cumulative = []
     running = 0.0
     for site in sites:
         running += site[1]
         cumulative.append(running)
-    cycles_per_unit = 1.0 if args.unit == "cycles" else 1.0 / CLOCK_PERIOD_NS
+    cycles_per_unit = 1.0 if args.unit == "cycles" else 1.0 / args.period_ns
     longest = 0
     with open(os.path.join(args.out, "faults.csv"), "w") as f:
         f.write("run,duration,fraction,site,targets\n")
