@@ -152,7 +152,9 @@ module jf_lsc_bus_formal #(
       .sys_req_wdata(sys_req_wdata_o),
       .sys_req_strb (sys_req_strb_o),
       .sys_rsp_valid(sys_rsp_valid_i),
-      .queue_head_ready(u_dut.head_ok)
+      .queue_head_ready(u_dut.head_ok),
+      .buffer_pop      (u_dut.pop),
+      .buffer_valid    (u_dut.buf_valid)
   );
 
   // reset in the first step, and in any step for the reset tasks

@@ -28,5 +28,7 @@ bind jf_lsc_bus jf_lsc_bus_checker #(
     .sys_req_wdata(sys_req_wdata_o),
     .sys_req_strb (sys_req_strb_o),
     .sys_rsp_valid(sys_rsp_valid_i),
-    .queue_head_ready(head_ok)
+    .queue_head_ready(head_ok),
+    .buffer_pop(pop),
+    .buffer_valid(buf_valid)
 );

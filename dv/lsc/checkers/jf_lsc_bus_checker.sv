@@ -30,7 +30,9 @@ module jf_lsc_bus_checker #(
     sys_req_wdata,
     sys_req_strb,
     sys_rsp_valid,
-    queue_head_ready
+    queue_head_ready,
+    buffer_pop,
+    buffer_valid
 );
 
   // Every write the core has in flight fits, with one spare slot, so a tag
@@ -74,6 +76,8 @@ module jf_lsc_bus_checker #(
   input logic sys_rsp_valid;
   // the store queue head is a checked, released write with good parity
   input logic queue_head_ready;
+  input logic buffer_pop;
+  input logic buffer_valid;
 
   // writes by tag: accepted, checked, released and issued in order
   logic [WTAG_W-1:0] write_accept_q;
@@ -383,5 +387,10 @@ module jf_lsc_bus_checker #(
 
   c_replay_answer :
   cover property (@(posedge clk) disable iff (!rst_n) replay_answer);
+
+  // The buffer's entry registers are read only while valid, which the
+  // equivalence proof of their reset values relies on.
+  assert property (@(posedge clk) disable iff (!rst_n) !buffer_pop || buffer_valid)
+  else $error("request buffer popped while empty");
 
 endmodule
