@@ -18,6 +18,7 @@ module jf_mutant_lsc_ckpt_env #(
     restore_idx_o,
     restore_data_o,
     restore_done_o,
+    restore_err_o,
     ecc_corrected_o,
     ecc_fatal_o,
     observed_o
@@ -30,7 +31,7 @@ module jf_mutant_lsc_ckpt_env #(
   localparam integer ADDR_W = $clog2(STATE_WORDS);
   localparam integer STEP_W = 7;
   localparam integer OWED_W = 4;
-  localparam integer OBSERVED_W = CODE_W + STEP_W + 2 * ADDR_W + 6 + OWED_W + 3 + IDX_W +
+  localparam integer OBSERVED_W = CODE_W + STEP_W + 2 * ADDR_W + 6 + OWED_W + 4 + IDX_W +
       WORD_W + (STATE_WORDS + 1) * CODE_W;
 
   input wire clk;
@@ -50,6 +51,7 @@ module jf_mutant_lsc_ckpt_env #(
   output wire [IDX_W-1:0] restore_idx_o;
   output wire [WORD_W-1:0] restore_data_o;
   output wire restore_done_o;
+  output wire restore_err_o;
   output wire ecc_corrected_o;
   output wire ecc_fatal_o;
   output wire [OBSERVED_W-1:0] observed_o;
@@ -77,6 +79,7 @@ module jf_mutant_lsc_ckpt_env #(
   wire [IDX_W-1:0] peek_restore_idx;
   wire [WORD_W-1:0] peek_restore_data;
   wire peek_restore_done;
+  wire peek_restore_parity;
   wire [STATE_WORDS*CODE_W-1:0] peek_ram;
   wire [CODE_W-1:0] peek_ram_read;
 
@@ -99,6 +102,7 @@ module jf_mutant_lsc_ckpt_env #(
     peek_restore_idx,
     peek_restore_data,
     peek_restore_done,
+    peek_restore_parity,
     peek_ram,
     peek_ram_read
   };
@@ -123,6 +127,7 @@ module jf_mutant_lsc_ckpt_env #(
       .restore_idx_o  (restore_idx_o),
       .restore_data_o (restore_data_o),
       .restore_done_o (restore_done_o),
+      .restore_err_o  (restore_err_o),
       .ecc_corrected_o(ecc_corrected_o),
       .ecc_fatal_o    (ecc_fatal_o)
   );

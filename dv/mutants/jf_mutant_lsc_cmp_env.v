@@ -7,6 +7,7 @@ module jf_mutant_lsc_cmp_env #(
     dm_vec_i,
     dm_fire_i,
     dm_valid_i,
+    dm_parity_i,
     c_vec_i,
     selftest_start_i,
     mismatch_now_o,
@@ -37,7 +38,7 @@ module jf_mutant_lsc_cmp_env #(
   localparam integer CTL_W = 5 + IDX_W;
   localparam integer STEP_W = 6;
   localparam integer OBSERVED_W = 2 * PAD_W + 4 + NUM_GROUPS + 2 + 2 * (CTL_W + 1 + 2 * CODE_W) +
-      2 + 1 + STEP_W + 1;
+      2 + 1 + STEP_W + 1 + 4;
 
   input wire clk;
   input wire rst_n;
@@ -45,6 +46,7 @@ module jf_mutant_lsc_cmp_env #(
   input wire [CMP_W-1:0] dm_vec_i;
   input wire dm_fire_i;
   input wire dm_valid_i;
+  input wire dm_parity_i;
   input wire [CMP_W-1:0] c_vec_i;
   input wire selftest_start_i;
   output wire mismatch_now_o;
@@ -93,6 +95,13 @@ module jf_mutant_lsc_cmp_env #(
   wire peek_busy;
   wire [STEP_W-1:0] peek_step;
   wire peek_pass;
+  wire peek_valid_copy_n;
+  wire peek_flag_valid_copy_n;
+  wire peek_chk_valid_copy_n;
+  wire peek_lag_err;
+  wire flag_valid;
+  wire [CODE_W-1:0] chk_ret_data;
+  wire [CODE_W-1:0] chk_ret_pc;
   wire chk_clean;
 
   // The controller reads the clean bit only together with chk_valid_o, so the
@@ -100,6 +109,12 @@ module jf_mutant_lsc_cmp_env #(
   // the flag stage reaches a valid check only behind a valid flag stage, and
   // is compared only then.
   assign chk_clean_o = chk_clean & chk_valid_o;
+
+  // The carried data and PC are written only by a commit, so they are
+  // compared only behind a valid flag stage or check.
+  assign flag_valid = peek_flag_valid | ~peek_flag_valid_copy_n;
+  assign chk_ret_data_o = chk_ret_data & {CODE_W{chk_valid_o}};
+  assign chk_ret_pc_o = chk_ret_pc & {CODE_W{chk_valid_o}};
   assign observed_o = {
     peek_m,
     peek_c,
@@ -112,17 +127,21 @@ module jf_mutant_lsc_cmp_env #(
     peek_parity_err & peek_flag_valid,
     peek_flag_ctl,
     peek_flag_ctl_parity,
-    peek_flag_data,
-    peek_flag_pc,
+    peek_flag_data & {CODE_W{flag_valid}},
+    peek_flag_pc & {CODE_W{flag_valid}},
     peek_chk_valid,
     peek_chk_clean & peek_chk_valid,
     peek_chk_ctl,
     peek_chk_ctl_parity,
-    peek_chk_data,
-    peek_chk_pc,
+    peek_chk_data & {CODE_W{chk_valid_o}},
+    peek_chk_pc & {CODE_W{chk_valid_o}},
     peek_busy,
     peek_step,
-    peek_pass
+    peek_pass,
+    peek_valid_copy_n,
+    peek_flag_valid_copy_n,
+    peek_chk_valid_copy_n,
+    peek_lag_err
   };
 
   jf_lsc_cmp #(
@@ -134,6 +153,7 @@ module jf_mutant_lsc_cmp_env #(
       .dm_vec_i        (dm_vec_i),
       .dm_fire_i       (dm_fire_i),
       .dm_valid_i      (dm_valid_i),
+      .dm_parity_i     (dm_parity_i),
       .c_vec_i         (c_vec_i),
       .selftest_start_i(selftest_start_i),
       .mismatch_now_o  (mismatch_now_o),
@@ -146,8 +166,8 @@ module jf_mutant_lsc_cmp_env #(
       .chk_ret_bus_o   (chk_ret_bus_o),
       .chk_ret_wr_en_o (chk_ret_wr_en_o),
       .chk_ret_idx_o   (chk_ret_idx_o),
-      .chk_ret_data_o  (chk_ret_data_o),
-      .chk_ret_pc_o    (chk_ret_pc_o),
+      .chk_ret_data_o  (chk_ret_data),
+      .chk_ret_pc_o    (chk_ret_pc),
       .selftest_busy_o (selftest_busy_o),
       .selftest_done_o (selftest_done_o),
       .selftest_pass_o (selftest_pass_o)

@@ -30,6 +30,8 @@ module jf_mutant_lsc_reqbuf_env #(
     head_wdata_o,
     head_strb_o,
     head_parity_o,
+    head_bad_o,
+    control_err_o,
     kept_o,
     empty_next_o,
     observed_o
@@ -37,7 +39,8 @@ module jf_mutant_lsc_reqbuf_env #(
 
   localparam integer ENTRY_W = 1 + 1 + 32 + 32 + 4 + 1;
   localparam integer GONE_W = 4;
-  localparam integer OBSERVED_W = 6 + 2 * ENTRY_W + 3 * STORE_DEPTH + GONE_W;
+  localparam integer CONTROL_W = 2 * STORE_DEPTH + GONE_W + 6;
+  localparam integer OBSERVED_W = 7 + 2 * ENTRY_W + 3 * STORE_DEPTH + GONE_W + CONTROL_W;
 
   input wire clk;
   input wire rst_n;
@@ -68,6 +71,8 @@ module jf_mutant_lsc_reqbuf_env #(
   output wire [31:0] head_wdata_o;
   output wire [3:0] head_strb_o;
   output wire head_parity_o;
+  output wire head_bad_o;
+  output wire control_err_o;
   output wire [1:0] kept_o;
   output wire empty_next_o;
   output wire [OBSERVED_W-1:0] observed_o;
@@ -90,6 +95,8 @@ module jf_mutant_lsc_reqbuf_env #(
   wire [STORE_DEPTH-1:0] peek_tail_mask;
   wire peek_tail_same;
   wire [GONE_W-1:0] peek_gone;
+  wire [CONTROL_W-1:0] peek_control_copy_n;
+  wire peek_control_err;
 
   // The tail's same-word mask is read only while the tail holds a request,
   // and every request entering the tail writes it, so it is compared there
@@ -108,7 +115,9 @@ module jf_mutant_lsc_reqbuf_env #(
     peek_tail_mask & {STORE_DEPTH{peek_tail_valid}},
     peek_tail_mask | {STORE_DEPTH{~peek_tail_valid}},
     peek_tail_same,
-    peek_gone
+    peek_gone,
+    peek_control_copy_n,
+    peek_control_err
   };
 
   jf_lsc_bus_reqbuf #(
@@ -143,6 +152,8 @@ module jf_mutant_lsc_reqbuf_env #(
       .head_wdata_o  (head_wdata_o),
       .head_strb_o   (head_strb_o),
       .head_parity_o (head_parity_o),
+      .head_bad_o    (head_bad_o),
+      .control_err_o (control_err_o),
       .kept_o        (kept_o),
       .empty_next_o  (empty_next_o)
   );

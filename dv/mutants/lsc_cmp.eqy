@@ -1,7 +1,7 @@
 # jf_lsc_cmp with an 8-bit misc field against its mutant, from reset, with
-# every register of the comparator compared through observed_o. The clean bit
-# is compared only with a valid check, because that is how the controller
-# reads it. With the whole state compared, induction of depth 2 closes the
+# every register of the comparator compared through observed_o. The clean bit,
+# the carried data and the PC are compared only with a valid check or flag
+# stage, because that is how the controller and the safe state read them. With the whole state compared, induction of depth 2 closes the
 # proof. The engine is yices, because bitwuzla does not finish the induction
 # within the time a mutant is given.
 [gold]
@@ -36,12 +36,19 @@ connect -nounset -set peek_chk_pc u_cmp.chk_pc_q
 connect -nounset -set peek_busy u_cmp.busy_q
 connect -nounset -set peek_step u_cmp.step_q
 connect -nounset -set peek_pass u_cmp.pass_q
+connect -nounset -set peek_valid_copy_n u_cmp.valid_copy_n_q
+connect -nounset -set peek_flag_valid_copy_n u_cmp.flag_valid_copy_n_q
+connect -nounset -set peek_chk_valid_copy_n u_cmp.chk_valid_copy_n_q
+connect -nounset -set peek_lag_err u_cmp.lag_err_q
 prep -top jf_mutant_lsc_cmp_env
 
 [match *]
 gold-nomatch u_cmp.*
 gold-nomatch peek_*
 gold-nomatch chk_clean
+gold-nomatch flag_valid
+gold-nomatch chk_ret_data
+gold-nomatch chk_ret_pc
 gold-nomatch started
 
 [partition *]

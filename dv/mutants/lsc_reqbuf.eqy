@@ -22,6 +22,8 @@ connect -nounset -set peek_head_mask u_reqbuf.head_mask_q
 connect -nounset -set peek_tail_mask u_reqbuf.tail_mask_q
 connect -nounset -set peek_tail_same u_reqbuf.tail_same_q
 connect -nounset -set peek_gone u_reqbuf.gone_q
+connect -nounset -set peek_control_copy_n u_reqbuf.control_copy_n_q
+connect -nounset -set peek_control_err u_reqbuf.control_err_q
 prep -top jf_mutant_lsc_reqbuf_env
 
 [match *]

@@ -91,6 +91,10 @@ module jf_lsc_bus_tb;
   logic in_hold_o;
   logic drained_o;
   logic queue_parity_err_o;
+  logic queue_control_err_o;
+  logic request_err_o;
+  logic port_err_o;
+  logic read_err_o;
   logic replay_fatal_o;
   logic replay_held_o;
   logic bus_error_o;
@@ -135,6 +139,10 @@ module jf_lsc_bus_tb;
       .in_hold_o         (in_hold_o),
       .drained_o         (drained_o),
       .queue_parity_err_o(queue_parity_err_o),
+      .queue_control_err_o(queue_control_err_o),
+      .request_err_o     (request_err_o),
+      .port_err_o        (port_err_o),
+      .read_err_o        (read_err_o),
       .replay_fatal_o    (replay_fatal_o),
       .replay_held_o     (replay_held_o),
       .bus_error_o       (bus_error_o)
@@ -177,6 +185,7 @@ module jf_lsc_bus_tb;
   bit md_fatal;
   bit md_bus_error;
   bit md_hold;
+  bit md_write_first;
   bit md_replay_rsp;
   bit rp_valid;
   int rp_instr;
@@ -372,6 +381,11 @@ module jf_lsc_bus_tb;
     end
     if (drained_o !== md_drained)
       error($sformatf("drained_o %b, expected %b", drained_o, md_drained));
+    // no upset is injected into these groups, so their checks stay quiet
+    if ({queue_control_err_o, request_err_o, port_err_o, read_err_o} !== 4'b0000) begin
+      error($sformatf("check errors %b (queue control, request, port, read) with no upset",
+                      {queue_control_err_o, request_err_o, port_err_o, read_err_o}));
+    end
     if (queue_parity_err_o !== md_parity_err) begin
       error($sformatf("queue_parity_err_o %b, expected %b", queue_parity_err_o, md_parity_err));
     end
@@ -607,7 +621,7 @@ module jf_lsc_bus_tb;
       if (reqs[head].write) begin
         enq = md_store.size() < STORE_DEPTH;
       end else if (!reqs[head].dev) begin
-        read_go = !same_word_queued(head) && room && port_free;
+        read_go = !same_word_queued(head) && room && port_free && !md_write_first;
       end else if (reqs[head].check_edge >= 0 && reqs[head].check_edge < e && md_port < 0 &&
                    md_store.size() == 0 && md_flight.size() == 0) begin
         if (!rp_valid) dev_go = 1'b1;
@@ -616,8 +630,11 @@ module jf_lsc_bus_tb;
       end
     end
 
-    // a read leaving the buffer takes the port before a cleared write
+    // A read leaving the buffer takes the port before a cleared write, unless
+    // that write was passed over at an earlier free edge.
     write_go = head_cleared && !head_bad && port_free && !read_go;
+    md_write_first = (md_write_first || (head_cleared && !head_bad && port_free && read_go)) &&
+        !write_go;
 
     // system port register
     if (md_port >= 0 && sys_req_ready_i) begin
@@ -934,6 +951,7 @@ module jf_lsc_bus_tb;
     md_fatal = 1'b0;
     md_bus_error = 1'b0;
     md_hold = 1'b0;
+    md_write_first = 1'b0;
     md_replay_rsp = 1'b0;
     rp_valid = 1'b0;
     rp_instr = -1;
