@@ -40,17 +40,6 @@ the mutants or reading, and limits of the checks, each with its reason.
    * - A reset chain flop stuck at 0 after release keeps RST_SYNC live, so
        the pin cannot be released until the next reset.
      - Two chains that keep disagreeing cannot be told from a broken chain.
-   * - The checks in ``syn/report.tcl`` that both chains of every line,
-       acknowledge and the reset keep two flops per bit, and that every
-       second copy of a control word keeps its flops, have not run on a
-       netlist. Their logic was run only against a stub netlist in
-       ``tclsh``, and a Yosys run of the min build kept every copy.
-     - ``make synth`` was not run with this change.
-   * - The copy select of the log control words adds a parity tree and a
-       multiplexer in front of the queue drain and the FIFO full flag, about
-       five gate levels, and the APB transfer state gains the same in front
-       of the setup decode. Their timing has not been measured.
-     - ``make synth`` was not run with this change.
    * - An upset of ``pready`` or ``pslverr`` in a response or read wait cycle
        gives the host a wrong response, completes a read early with 0, or
        makes the host repeat a write, so a ``LOG_POP`` write pops twice. It
@@ -60,42 +49,31 @@ the mutants or reading, and limits of the checks, each with its reason.
    * - On the min build the route from ISOLATED to the unused pair code
        cannot be reached, because its only pair cannot be isolated.
      - The min build has one pair and no spare.
-   * - Mutant 24 of ``dv/mutants/mutants.tsv`` (all-ones padding of the
-       tail parity in ``jf_log_queue``) now survives its test, because the
-       padding of the last parity chunk holds an even number of bits on every
-       build, so the mutant is equivalent. ``dv/mutants/queue_head_ts.eqy``
-       proves it equivalent, but the row still names ``log/min``. The lines
-       of mutants 1 and 29 are gone, because the FIFO and the queue now read
-       the selected copy of their control words.
-     - The internal-fault vector grew from 9 to 10 bits, and the table has
-       not been updated.
-   * - jf_lsc has unprotected control flops: the valid and fire bits of the
-       delay line and compare path, the store queue's valid bits, pointers
-       and check and release counts, the system port register, the request
-       buffer's entries and control, the read tracker, the replay data, the
-       device region and ``BOOT_PC`` registers, and the restore beat
-       register. A single upset there can drop a commit or let a wrong or
-       unchecked access reach the system.
-     - The plan protects the safe state, the store queue entries, the
-       recovery state and the compare path only. A reach of its own for
-       jf_lsc's flops needs a campaign like Jackfish-FCU's.
-   * - In jf_lsc a cleared write waits at the store queue head for as long
-       as a read leaves the request buffer on every edge. Nothing is lost or
-       reordered, but a program that polls normal memory in an unbroken run
-       of reads, within ``MAX_READS`` and a short read latency, can hold back
-       its own earlier write with no fixed bound.
-     - Reads take the port first so that alternating traffic runs at one
-       request per cycle. A cleared write that lost the port on one edge
-       could take it on the next, which costs a read only when reads leave
-       on two edges in a row, but that rule is not in the specification or
-       the RTL yet.
-   * - jf_lsc's reference model does not follow the request buffer or the
-       queue contents, so reads going first and a write waiting only while a
-       read leaves are checked in ``store_full_same_word`` and the rate tests,
-       not under random traffic. ``STATUS.HOLD`` for a device read still in
-       flight at the stop, and ``m_in_o`` on the edge after the replay is
-       released, are not predicted.
-     - The model checks the system port's order by the commit rules only.
+   * - Some flop groups of jf_lsc are still open: the restore step, scrub
+       pointer and read flags of the safe state, the correction backlog, the
+       self-test flops, the ``CTRL`` and ``SELFTEST`` command flops and the
+       APB transfer flops. An upset there can skip or repeat a restore beat,
+       start the pair or a self-test, or answer one APB transfer wrongly.
+     - They are neither covered by the compare nor checked, and no campaign
+       has yet shown them masked.
+   * - In jf_lsc a normal read whose request buffer entry has a parity
+       error, and a request whose port register or read tracker is upset,
+       can reach the system on the edge the error is found, one edge before
+       FAILED stops the pair. An upset that sets the port register's valid
+       bit while it is empty repeats its last request, which can be a write,
+       and one that sets a request buffer valid bit can send a stale read.
+     - The parity checks are registered to keep the port paths short. A
+       device read is blocked by its entry check, because it is the one read
+       that must not repeat.
+   * - jf_lsc's reference model does not predict ``STATUS.HOLD`` for a
+       device read still in flight at the stop, or ``m_in_o`` on the edge
+       after the replay is released.
+     - The model checks these edges by the commit rules only.
+   * - After a test deposits a wrong value into a bus control flop of jf_lsc
+       (a store queue count, a request buffer flag or a read count), the
+       reference model stops predicting the system port until the next
+       reset. Only the commit checks run in that window.
+     - The specification leaves the port open until FAILED.
    * - The specification does not say on which edge a device read leaves the
        request buffer after its request is checked. The model takes the edge
        after the check register marks it, which the design does.
@@ -106,9 +84,16 @@ the mutants or reading, and limits of the checks, each with its reason.
        top-level reference model.
    * - Mutant 4 of jf_lsc's table is killed by the bus unit testbench's
        directed ``test_tail_checks`` at the max build only. The eqy proofs of
-       mutants 2, 13 and 27 run at the smallest sizes, and the proof of 27
-       compares the check's clean bit only while the check is valid, which is
-       how the controller reads it.
+       mutants 13, 27 and 41 run at the smallest sizes, and the proofs of 27
+       and 41 compare the check's clean bit, carried data and PC only while
+       the check or flag stage is valid, which is how the controller and the
+       safe state read them.
+     - Larger proofs were not written.
+   * - Rows 38 and 39 of jf_lsc's mutant table (reset values of the request
+       buffer's tail and head entries) are proved equivalent by
+       ``lsc_reqbuf_entry.eqy`` at ``STORE_DEPTH`` 4 only, and only with the
+       buffer popped while its head is valid. The bus checker asserts that
+       in the tests and the bus proofs, but the eqy environment assumes it.
      - Larger proofs were not written.
    * - jf_lsc's proofs are of safety properties, apart from the bounded
        recovery time, so a bus unit that never releases a write passes them
