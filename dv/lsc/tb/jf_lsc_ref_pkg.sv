@@ -185,6 +185,8 @@ package jf_lsc_ref_pkg;
   localparam int UPSET_PC = 1;
   localparam int UPSET_STATE_PARITY = 2;
   localparam int UPSET_QUEUE = 3;
+  localparam int UPSET_GROUP = 4;
+  localparam int UPSET_REQUEST = 5;
 
   typedef struct {
     int kind;
@@ -226,7 +228,7 @@ package jf_lsc_ref_pkg;
     longint run_edge = -1000;
     longint last_stop = -1000;
     longint drop_due = -1000;
-    bit [3:0] cause = 0;
+    bit [FATAL_W-1:0] cause = 0;
     bit initialized = 0;
     bit sync_rb[$];
     bit sync_iso[$];
@@ -488,6 +490,9 @@ package jf_lsc_ref_pkg;
       pslverr = 0;
       prdata = 0;
       prdata_mask = 0;
+      bus_path_reset();
+      forced_mismatch_edge = -1000;
+      forced_no_commit_edge = -1000;
     endfunction
 
     function bit is_dev(logic [31:0] addr);
@@ -542,6 +547,12 @@ package jf_lsc_ref_pkg;
         expect_bit($sformatf("pslverr (paddr 0x%03h)", apb_addr), pslverr, s.pslverr);
         if (!apb_write)
           expect_word($sformatf("prdata (paddr 0x%03h)", apb_addr), prdata, s.prdata, prdata_mask);
+      end
+      if (!in_reset) begin
+        if (bus_follow) begin
+          expect_bit("m_req_ready_o", bus_ready, s.m_req_ready);
+          ready_checked++;
+        end
       end
       if (in_reset) begin
         expect_bit("m_req_ready_o in reset", 0, s.m_req_ready);
@@ -697,6 +708,8 @@ package jf_lsc_ref_pkg;
 
     // a request on the system port at [e - 1], new or held from the cycle before
     function void port_edge(sample_t s);
+      bit appeared;
+      appeared = s.sys_req_valid && !port_held;
       if (s.sys_req_valid) begin
         if (port_held) begin
           if (s.sys_req_write !== port_write || s.sys_req_addr !== port_addr ||
@@ -714,6 +727,7 @@ package jf_lsc_ref_pkg;
       end else if (port_held)
         tb_error($sformatf("system request 0x%08h withdrawn before it was accepted", port_addr));
       port_held = s.sys_req_valid && !s.sys_req_ready;
+      bus_port_check(s, e - 1, appeared);
     endfunction
 
     // M's request, the system's acceptance and the read responses of edge e
@@ -740,6 +754,7 @@ package jf_lsc_ref_pkg;
         if (q.write) writes_pending.push_back(next_request);
         else reads_pending.push_back(next_request);
         cycles[e].request = next_request;
+        bus_accepted = next_request;
         next_request++;
         requests_taken++;
       end
@@ -958,7 +973,8 @@ package jf_lsc_ref_pkg;
         LSC_REG_CTRL: value = {30'h0, scrub_en, state != ST_STOPPED};
         LSC_REG_STATUS: begin
           value[LSC_STATUS_STATE_LSB+:3] = state;
-          value[LSC_STATUS_CAUSE_LSB+:4] = cause;
+          value[LSC_STATUS_CAUSE_LSB+:CAUSE_W] = cause[CAUSE_W-1:0];
+          value[LSC_STATUS_CAUSE_HI_LSB+:CAUSE_HI_W] = cause[FATAL_W-1:CAUSE_W];
           value[LSC_STATUS_REPLAY_BIT] = replay_held;
           value[LSC_STATUS_HOLD_BIT] = hold && !(e == replay_release_edge && !replay_held);
           // a device read on its way to the system counts as well
@@ -1079,7 +1095,7 @@ package jf_lsc_ref_pkg;
       longint t;
       bit ecc_fatal, restore_bad, pc_bad;
       int corrections, writeback, flips;
-      bit [3:0] fatal_causes;
+      bit [FATAL_W-1:0] fatal_causes;
       upset_t later[$];
 
       if (!s.rst_n) begin
@@ -1142,6 +1158,12 @@ package jf_lsc_ref_pkg;
       if (check_now_valid) begin
         check_now = checks[e];
         checks.delete(e);
+      end
+      if (e == forced_mismatch_edge) begin
+        if (!check_now_valid) check_now.t = -1;
+        check_now_valid = 1;
+        check_now.mismatch = 1;
+        check_now.flags = 0;
       end
       check_valid = check_now_valid && prior == ST_RUN;
       mismatch_check = check_valid && check_now.mismatch;
@@ -1220,7 +1242,8 @@ package jf_lsc_ref_pkg;
 
       // commit of the check registered at e - 1
       word_committed = 0;
-      if (check_last_valid && !check_last.mismatch && prior == ST_RUN) commit(check_last);
+      if (check_last_valid && !check_last.mismatch && prior == ST_RUN && e != forced_no_commit_edge)
+        commit(check_last);
 
       // scrub write-back, dropped for a commit of its word at e - 1 or of any word at e
       if (writeback >= 0) begin
@@ -1251,10 +1274,14 @@ package jf_lsc_ref_pkg;
       fatal_causes[CAUSE_STATE_PARITY] = e == state_parity_edge + 1 + (break_kind == "fatal");
       fatal_causes[CAUSE_QUEUE_PARITY] = e == queue_fatal_due;
       fatal_causes[CAUSE_REPLAY] = e == replay_fatal_due;
+      for (int c = CAUSE_RESET_SYNC; c < FATAL_W; c++)
+      fatal_causes[c] = group_fatal_due[c] == e + longint'(break_kind == "fatal");
+      fatal_causes[CAUSE_REQUEST_PARITY] |= e == request_fatal_due + longint'(break_kind == "fatal");
       if (fatal_causes[CAUSE_QUEUE_PARITY]) last_queue_fatal_edge = e;
       if (fatal_causes[CAUSE_REPLAY]) last_replay_fatal_edge = e;
       ecc_fatal_late = ecc_fatal;
       bus_faults(s, prior, prior2);
+      bus_path_edge(s, prior2 == ST_RUN && prior != ST_RUN);
 
       // recovery state
       next = prior;
@@ -1416,11 +1443,17 @@ package jf_lsc_ref_pkg;
       if (requests.exists(next_request - 300)) prune(next_request - 300);
     endfunction
 
+    `include "jf_lsc_ref_bus.svh"
+
     bit capture_pending = 0;
     logic [31:0] capture_flags = 0;
     longint capture_edge = -1000;
     bit word_committed = 0;
     bit ecc_fatal_late = 0;
+
+    // a flop covered by the compare, flipped by a test, makes the check of this edge a mismatch
+    longint forced_mismatch_edge = -1000;
+    longint forced_no_commit_edge = -1000;
     longint ecc_cleared = -1000;
 
     // a flip the test makes between edge after and the next, applied once the model took that edge
@@ -1438,6 +1471,15 @@ package jf_lsc_ref_pkg;
         UPSET_WORD: word_upset[u.index] ^= u.mask;
         UPSET_PC: pc_upset ^= u.mask;
         UPSET_STATE_PARITY: state_parity_edge = e;
+        UPSET_GROUP: begin
+          // a group checked every edge, the restore beat on the next edge
+          if (group_fatal_due[u.index] < 0)
+            group_fatal_due[u.index] = e + (u.index == CAUSE_RESTORE_PARITY ? 1 : 2);
+        end
+        UPSET_REQUEST: begin
+          if (bus_buffer.size() == 0) tb_error("model: request buffer upset with the buffer empty");
+          else request_bad = bus_buffer[0];
+        end
         default: begin
           // every write that has left the request buffer and not issued
           marked = 0;

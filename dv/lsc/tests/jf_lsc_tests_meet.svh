@@ -499,8 +499,8 @@
   task store_hold_pass(int stores, int m);
     int at, z, iw, ir, ib, free_cycles;
     logic [31:0] word_a, word_b;
-    longint load_accept, w_edge;
-    bit ready_low;
+    longint load_accept, w_edge, next_read;
+    bit ready_low, passed;
 
     bring_up();
     z = meet_zero();
@@ -543,10 +543,13 @@
       tb_error($sformatf("system order: write of word %0d at %0d, its read at %0d, next read at %0d", m,
                          iw, ir, ib));
 
-    // the read leaves on the edge its write is taken, the next read as the limit allows
+    // The read leaves on the edge its write is taken, the next read as the limit allows. When
+    // the read of word m passed over a released write, that write takes the next edge.
     check_eq($sformatf("system accept of the read of word %0d", m), w_edge + 1, meet_sys_accepts[ir].e);
-    check_eq("system accept of the read behind it", meet_next_read_edge(meet_sys_accepts[ir].e),
-             meet_sys_accepts[ib].e);
+    passed = model.lost_edges.exists(meet_sys_accepts[ir].e - 1);
+    next_read = meet_next_read_edge(meet_sys_accepts[ir].e);
+    if (passed && next_read == meet_sys_accepts[ir].e + 1) next_read++;
+    check_eq("system accept of the read behind it", next_read, meet_sys_accepts[ib].e);
 
     // the port was free while the read waited, and the buffer behind it was full
     free_cycles = 0;
@@ -567,6 +570,7 @@
     logic [31:0] word_a, word_b, word_c;
     longint load_accept, second_accept, open_edge, write_edge, read_a_edge, read_b_edge;
     meet_access_t order[$];
+    bit passed;
 
     bring_up();
     z = meet_zero();
@@ -627,8 +631,9 @@
     meet_recording = 0;
 
     // From the first write taken, the port takes one request per edge: a read that leaves the
-    // buffer first, otherwise the oldest queued write. The read of word m leaves on the edge
-    // write m is taken, and the later requests follow it.
+    // buffer first, otherwise the oldest queued write, except that a write passed over by a read
+    // goes on the next edge. The read of word m leaves on the edge write m is taken, and the
+    // later requests follow it.
     if (meet_sys_accepts.size() == 0 || !meet_sys_accepts[0].write || meet_sys_accepts[0].addr != 32'h200) begin
       tb_error("the oldest write was not the first request taken by the system");
       return;
@@ -638,12 +643,22 @@
     read_a_edge = m == 0 ? write_edge + 1 : -1;
     read_b_edge = -1;
     order.push_back(meet_sys_accepts[0]);
+    passed = 0;
     for (longint e = write_edge + 1; order.size() < STORE_DEPTH + 3; e++) begin
-      if (e == read_a_edge) begin
+      if (passed) begin
+        order.push_back('{e, 1, 32'h200 + 32'(4 * next_write)});
+        if (next_write == m) read_a_edge = e + 1;
+        if (e == read_b_edge) read_b_edge = e + 1;
+        next_write++;
+        passed = 0;
+      end else if (e == read_a_edge) begin
         order.push_back('{e, 0, word_a});
         read_b_edge = meet_next_read_edge(e);
-      end else if (e == read_b_edge) order.push_back('{e, 0, word_b});
-      else if (next_write <= STORE_DEPTH) begin
+        passed = next_write <= STORE_DEPTH;
+      end else if (e == read_b_edge) begin
+        order.push_back('{e, 0, word_b});
+        passed = next_write <= STORE_DEPTH;
+      end else if (next_write <= STORE_DEPTH) begin
         order.push_back('{e, 1, 32'h200 + 32'(4 * next_write)});
         if (next_write == m) read_a_edge = e + 1;
         next_write++;

@@ -193,19 +193,24 @@ package jf_lsc_tests_pkg;
     `include "jf_lsc_tests_meet.svh"
     `include "jf_lsc_tests_upset.svh"
     `include "jf_lsc_tests_cover.svh"
+    `include "jf_lsc_tests_wait.svh"
+    `include "jf_lsc_tests_guard.svh"
+    `include "jf_lsc_tests_covered.svh"
 
     task finish_test();
       if (finished) return;
       finished = 1;
       vif.rb_req = 0;
       report_result($sformatf(
-                    "%s: %0d cycles, %0d scoreboard compares, %0d checks, %0d commits, %0d APB transfers",
+                    "%s: %0d cycles, %0d scoreboard compares, %0d checks, %0d commits, %0d APB transfers, %0d system port loads predicted, %0d writes passed over",
                     test_name,
                     cycle_count,
                     compares,
                     model.checks_made,
                     model.commits,
-                    host.transfers
+                    host.transfers,
+                    model.port_loads_checked,
+                    model.writes_lost
                     ));
     endtask
 
@@ -275,6 +280,7 @@ package jf_lsc_tests_pkg;
         "selftest_while_running": test_selftest_while_running();
         "ecc_scrub_correct": test_ecc_scrub_correct();
         "ecc_restore_correct": test_ecc_restore_correct();
+        "ecc_every_bit": test_ecc_every_bit();
         "ecc_pc_correct": test_ecc_pc_correct();
         "ecc_scrub_cancel": test_ecc_scrub_cancel();
         "ecc_scrub_fatal": test_ecc_scrub_fatal();
@@ -286,6 +292,19 @@ package jf_lsc_tests_pkg;
         "fatal_while_isolated": test_fatal_while_isolated();
         "isolate_states": test_isolate_states();
         "syndrome_clear_capture": test_syndrome_clear_capture();
+        "write_wait_reads": test_write_wait_reads();
+        "queue_control_fatal": test_queue_control_fatal();
+        "request_parity_fatal": test_request_parity_fatal();
+        "port_parity_fatal": test_port_parity_fatal();
+        "read_parity_fatal": test_read_parity_fatal();
+        "config_parity_fatal": test_config_parity_fatal();
+        "restore_parity_fatal": test_restore_parity_fatal();
+        "control_parity_fatal": test_control_parity_fatal();
+        "control_flop_fatal": test_control_flop_fatal();
+        "reset_sync_chains": test_reset_sync_chains();
+        "reset_sync_release": test_reset_sync_release();
+        "reset_pulse": test_reset_pulse();
+        "compare_covered_upsets": test_compare_covered_upsets();
         default: tb_error($sformatf("unknown test '%s'", name));
       endcase
     endtask

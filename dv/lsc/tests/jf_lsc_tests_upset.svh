@@ -211,6 +211,30 @@
     measure($sformatf("%0d single flips corrected by %0d scrub reads", count, model.scrub_reads));
   endtask
 
+  // every code bit of one word flipped alone, each found by the scrub and corrected
+  task test_ecc_every_bit();
+    int word;
+    longint read;
+    string what;
+    protection_start();
+    start_scrub();
+    word = $urandom_range(SW - 1, 0);
+    for (int code_bit = 0; code_bit < CODE_W; code_bit++) begin
+      read = scrub_read_edge(word, next_edge() + SW + 6);
+      flip_word(word, code_bit, read - 2);
+      what = $sformatf("word %0d bit %0d read on %0d", word, code_bit, read);
+      at_edge(read + 2);
+      settle_flips();
+      check_eq($sformatf("%s: correction edge", what), read + 1, model.last_correction_edge);
+      check_eq($sformatf("%s: state", what), ST_RUN, model.state);
+    end
+    tick(2 * SW + 4);
+    rd_check(LSC_REG_ECC_CORRECTED, CODE_W);
+    rd_check(LSC_REG_STATUS, 32'(ST_RUN), STATE_AND_CAUSE);
+    check_final_state();
+    measure($sformatf("word %0d: each of its %0d code bits flipped alone and corrected", word, CODE_W));
+  endtask
+
   // single flips corrected on the fly by restore reads, with no write-back
   task test_ecc_restore_correct();
     int first, second, low, high;
