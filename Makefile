@@ -318,9 +318,9 @@ $(RESULTS)/lsc/%.res:
 	@echo "FAIL $(notdir $*) $(patsubst %/,%,$(dir $*)) (no such build)" | tee $@
 
 # jf_lsc end to end with Jackfish-FCU: jf_lsc in its default build beside the
-# FCU build named in dv/lsc/e2e/tests.list, each block on its own clock. The
-# FCU's files that jf_lsc shares are compiled once. Known failures are listed
-# with those of jf_lsc.
+# FCU build named in dv/lsc/e2e/tests.list, each block on its own clock, with
+# jf_lsc's checkers bound. The FCU's files that jf_lsc shares are compiled
+# once. Known failures are listed with those of jf_lsc.
 LSC_E2E_TOP := jf_lsc_e2e_top
 LSC_E2E_TESTS_LIST := dv/lsc/e2e/tests.list
 LSC_E2E_CONFIGS := fcu_min fcu_pairs2
@@ -340,7 +340,8 @@ $(LSC_E2E_BINARIES): $(OUT)/lsc_e2e/%/V$(LSC_E2E_TOP): $(SIM_SOURCES)
 	@rm -rf $(@D); mkdir -p $(@D)
 	@echo "build lsc e2e $*"
 	@$(VERILATOR_SIM) --timescale 1ps/1fs --top-module $(LSC_E2E_TOP) -Mdir $(@D) -F dv/lsc/e2e/e2e.f \
-		-F $(LSC_RTL_F) $(LSC_E2E_FCU_FILES) $(addprefix -G,$(LSC_E2E_PARAMS_$*)) > $(@D)/build.log 2>&1 \
+		-F $(LSC_RTL_F) $(addprefix -F ,$(LSC_CHECKERS_F)) $(LSC_E2E_FCU_FILES) \
+		$(addprefix -G,$(LSC_E2E_PARAMS_$*)) > $(@D)/build.log 2>&1 \
 		|| { echo "build lsc e2e $*: FAILED, see $(@D)/build.log"; rm -f $@; }
 
 define lsc_e2e_rules
@@ -414,6 +415,18 @@ campaign:
 
 campaign-long:
 	@CAMPAIGN_OUT=$(OUT)/campaign-long WEIBULL="$(CAMPAIGN_LONG_WEIBULL)" $(CAMPAIGN)
+
+# jf_lsc's own upset campaign on its default build, outside CI. Durations are
+# Weibull with shape 0.8 and a scale of one 800 MHz period.
+LSC_CAMPAIGN_SYNTH ?= /tmp/jf_lsc_campaign_synth
+LSC_CAMPAIGN_PARAMS := LAG=2 STATE_WORDS=40 MISC_W=64 IN_W=16 STORE_DEPTH=8 RETIRE_DIST=2 MAX_READS=4
+
+.PHONY: campaign-lsc
+
+campaign-lsc:
+	@CAMPAIGN_OUT=$(OUT)/campaign-lsc CAMPAIGN_SYNTH=$(LSC_CAMPAIGN_SYNTH) PARAMS="$(LSC_CAMPAIGN_PARAMS)" \
+		RUNS=2000 SEED=20240611 WEIBULL="0.8 1.25 ns" PERIOD_NS=1.25 JOBS=$(CAMPAIGN_JOBS) \
+		SIM_JOBS=$(SIM_JOBS) VERILATOR=$(VERILATOR) dv/campaign/jf_lsc_run.sh
 
 # synthesis and layout, outside CI
 
