@@ -42,13 +42,16 @@ fail() {
 rm -rf "$out"
 mkdir -p "$out/runs"
 
-# every run passed and left its data
+# Every run passed and left its data. A listed known failure is left out of
+# the counts and named, because its run stops early.
 runs=()
 for pair in "$@"; do
   result=${pair%%=*}
   data=${pair#*=}
   if [ ! -f "$result" ]; then
     fail "no result $result"
+  elif grep -q '^XFAIL ' "$result"; then
+    say "not counted, a listed known failure: $(head -1 "$result" | cut -d: -f1)"
   elif ! grep -q '^PASS ' "$result"; then
     fail "run did not pass: $(head -1 "$result")"
   elif ! head -1 "$data" 2> /dev/null | grep -q '^# SystemC::Coverage-3'; then
