@@ -858,6 +858,25 @@ correction, ``ECC_CORRECTED`` count and event, scrub write-back and its
 cancellation, and the fatal cause with its exact edge. The ``+BREAK=`` option makes one prediction wrong on
 purpose, and every test was seen to fail under at least one setting.
 
+The model also follows the request buffer, the store queue and the system
+port register edge by edge, from the rules of the specification's bus path:
+the buffer head and the queue head are judged on the state before the edge, a
+read that can leave takes a free port first, and a write passed over once
+takes the next free edge while reads wait. It predicts ``m_req_ready_o`` on
+every cycle and which request, if any, is placed on the system port at every
+edge, and a test fails on the first difference. Tests that deposit a wrong
+value into a bus control flop turn this prediction off until the next reset,
+because the specification does not say what the port does before FAILED.
+The commit checks above stay on. ``+BREAK=bus`` predicts the older rule, in
+which a read always goes first, and ``program_fault_free``,
+``store_full_same_word`` and ``write_wait_reads`` fail under it.
+
+Tests that deposit into a checked flop group (the test access table of the
+specification) tell the model, which predicts the fatal cause, its
+``STATUS`` bit, the ``fatal_o`` edge and FAILED. An entry of the request
+buffer is judged on the edge the model has it leave the buffer, or wait for
+nothing but its parity.
+
 The bus unit's own testbench (``dv/lsc/unit/bus/jf_lsc_bus_tb.sv``) drives
 the unit's ports with random traffic, backpressure, in-order checks and
 releases and stops at random times, against a cycle model of the unit
@@ -869,7 +888,8 @@ a spare is needed) on a clock 0.1 to 0.4% off 5/3 of the pair's, with a
 random phase. ``mismatch_o`` drives a recoverable pulse-mode line for pair 0
 and ``fatal_o`` a fatal line. A small model of Jackfish-FCU written from its
 specification checks ``rb_req_o``, ``pair_isolate_o`` and ``err_out_n_o`` on
-every FCU edge.
+every FCU edge. jf_lsc's checkers (``dv/lsc/checkers/checkers.f``) are bound
+at this level too.
 
 Tests
 -----
@@ -905,7 +925,44 @@ Tests
    * - ``mismatch_on_rb_req_edge``, ``scrub_commit_race``,
        ``store_full_same_word``, ``syndrome_clear_capture``
      - the collisions of the specification, with every system port accept
-       edge of the full queue predicted
+       edge of the full queue predicted, a write passed over by a read
+       included
+   * - ``write_wait_reads``
+     - a write followed by 48 reads of normal memory, at read latencies of 1
+       to 3 cycles, 0 to 3 other instructions between them and random
+       backpressure: from its release the write takes the first free port
+       edge, or the next one when a read takes the first, and a pass where a
+       read took it must occur. It runs at ``MAX_READS`` 1, 4 and 8 on the
+       three builds
+   * - ``queue_control_fatal``, ``request_parity_fatal``,
+       ``port_parity_fatal``, ``read_parity_fatal``,
+       ``config_parity_fatal``, ``restore_parity_fatal``,
+       ``control_parity_fatal``, ``control_flop_fatal``
+     - one bit of each listed flop of the group inverted in STOPPED, and the
+       group's parity bit under random traffic: the cause, its ``STATUS``
+       bit, ``IRQ_STATUS.FATAL``, the ``fatal_o`` edge and FAILED on the
+       specification's edge, with ``rb_req_i`` and a start ignored after. A
+       device read waiting at the buffer head with a flipped entry fails the
+       pair without reaching the device, and a restore beat with a flipped
+       parity fails the pair at the start, middle and end of a restore
+   * - ``compare_covered_upsets``
+     - the parity of ``m_in_o``, the valid, fire and parity bits of every
+       delay stage and the compare path's valid bits and their copies, each
+       inverted once in RUN under random traffic: a mismatch checked on the
+       specification's edge, with the check before it not committed for the
+       check register's valid bit, then a rollback by the behavioral FCU and
+       the program's end as on the interpreter
+   * - ``reset_sync_chains``
+     - each flop of each reset chain held low for 1, 2 and 5 cycles under
+       random traffic and during a rollback: one cycle changes nothing and
+       the program ends as on the interpreter, two or more raise
+       ``RESET_SYNC`` on the specification's edge, and the block is never
+       reset
+   * - ``reset_sync_release``, ``reset_pulse``
+     - chain b released 0 to 3 edges after chain a, with edge 0 on time and
+       ``RESET_SYNC`` from two edges apart, and ``rst_n`` pulses of one
+       cycle and of a fifth of a cycle in mid-traffic, each resetting the
+       block
    * - ``isolate_states``
      - isolation from every state, and ``rb_req_i`` ignored in STOPPED and
        ISOLATED
@@ -914,6 +971,9 @@ Tests
      - single-bit flips corrected by the scrub, a restore read and the PC's
        own decode, counted, and a scrub write-back cancelled by a commit to
        the same word and to another word on the next edge
+   * - ``ecc_every_bit``
+     - each of the 39 code bits of one safe-state word flipped alone, found
+       by the scrub on its predicted edge and corrected, with no fatal cause
    * - ``ecc_scrub_fatal``, ``ecc_restore_fatal``, ``ecc_pc_fatal``,
        ``queue_parity_fatal``, ``state_parity_fatal``,
        ``replay_address_fatal``, ``fatal_while_isolated``
@@ -961,8 +1021,10 @@ branches and every one of its cover points. jf_lsc's cover points are in
 transition of the specification, every fatal cause recorded, the replay
 answering a device read, the zero hold, a scrub write-back cancelled both
 ways, a full queue with and without a write waiting, a same-word hold, with a
-full queue too, a stray system response and a syndrome clear on a capture
-edge. Three points are excluded in ``dv/coverage/lsc_exclusions.list``, each
+full queue too, a write passed over by a read, a stray system response and a
+syndrome clear on a capture edge. Every fatal cause is reached by the tests
+that deposit into its group, so a known failure among them leaves its runs
+uncounted and can leave a cause's point unhit. Three points are excluded in ``dv/coverage/lsc_exclusions.list``, each
 with its reason, and the report and annotated sources go to
 ``build/lsc_coverage``. The end-to-end level is not counted, because the
 points the counted runs miss need upsets or a wrap of the cycle counter, which
@@ -1062,3 +1124,186 @@ Both ran on the RTL of this release. Detailed routing took 59 minutes on 4
 threads at 8.5 GB peak. After routing, the worst setup path runs from the
 check register into a safe-state word (the commit write), and the worst hold
 path from a core output into the first stage of the delay line.
+
+Upset campaign of jf_lsc
+------------------------
+
+``make campaign-lsc`` injects 2,000 single upsets into the flops of jf_lsc's
+default build while the testbench core pair runs a program, and compares
+every run with a fault-free run of the same program. It runs outside CI and
+writes ``<build>/campaign-lsc/summary.txt``, which holds the figures, the
+outcome table, the outcomes per unit and every miss with its site, upset edge,
+duration and effect. Before anything runs, the RTL and the testbench are
+copied into the build folder, and ``source.txt`` there records the commit and
+the ``git diff --stat`` of the files that ran.
+
+Sites are found as for Jackfish-FCU. ``dv/campaign/jf_sites.py`` synthesizes
+jf_lsc with Yosys, maps its flops onto the ASAP7 RVT slow-corner sequential
+library and weights each mapped flop by the Liberty area of its cell. FSM
+recoding is turned off (``-nofsm``) so that every mapped flop holds a bit of
+an RTL register. The safe-state copy is held in flops at this size, so its
+words are sites like any other. Flops that synthesis merges are one site, and
+an upset there inverts every register bit that the flop holds.
+
+Durations are drawn from a Weibull distribution with shape 0.8 and a scale
+of one 800 MHz period (1.25 ns), rounded up to whole cycles, at least one,
+from seed 20240611. These are the values the project fixed for Jackfish-FCU,
+with the scale taken as one period of jf_lsc's own clock. An upset of n
+cycles inverts its bit right after a clock edge and holds the inverted value
+across the next n - 1 edges. Its edge is drawn uniformly over the program
+window of the fault-free run, from the edge on which software sets
+``CTRL.RUN`` to the last edge before the pair sits idle at its halt, so the
+start-up restore is inside the window.
+
+Workload
+~~~~~~~~
+
+``dv/campaign/jf_lsc_campaign_top.sv`` includes the testbench's
+``jf_lsc_env.svh``, so jf_lsc meets the same two behavioral cores and system
+memory as in ``make test``. ``dv/campaign/jf_lsc_campaign.cpp`` clocks the
+Verilator model and inverts flops by name through its symbol table. The
+program is the testbench's random program of 1,000 instructions with loops,
+loads and stores to memory (byte stores included), device reads of the FIFO
+and counter regions (6% of instructions) and device writes (5%). The system
+is ready on 85% of cycles and answers reads after 1 to 6 cycles. Software
+sets both device regions, ``BOOT_PC``, every interrupt enable, ``CTRL.RUN``
+and ``SCRUB_EN``. The other inputs (``in_i``) are held at zero, so the
+program takes no interrupt.
+
+The harness answers ``mismatch_o`` with a reduced model of Jackfish-FCU's
+rollback sequencer for one pair on a recoverable line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - setting
+     - value
+   * - ``mismatch_o`` and ``rb_ack_o`` seen after
+     - 3 edges
+   * - retry limit
+     - 3 rollbacks
+   * - retry window after a completed handshake
+     - 1,024 edges
+   * - handshake timeout
+     - 4,096 edges
+
+A rise of ``mismatch_o`` starts a rollback, which raises ``rb_req_i`` until
+``rb_ack_o`` is seen and then lowers it. A rise during the handshake or
+within the window after it starts the next attempt, and a rise after the
+third attempt, or a handshake timeout, raises ``pair_isolate_i`` for good.
+``fatal_o`` gets no answer.
+
+A run ends when both cores have sat at the halt with an empty pipeline, no
+system access outstanding and the sequencer idle for 64 edges, when the pair
+is failed or isolated, or at an edge limit of four times the fault-free end
+plus 20,000 edges. A run that ends at the halt then gets one more rollback, so
+the safe state is written into both cores before they are read. The record
+of a run holds:
+
+- the system port trace, every accepted request with its edge
+- the state words and PC of both cores
+- the system memory, the device write log and the device read counts
+- a readout over APB of ``CTRL``, ``STATUS``, ``BOOT_PC``, both device
+  regions, ``SYNDROME``, ``MISMATCH_CYCLE``, ``MISMATCH_COUNT``,
+  ``ECC_CORRECTED``, ``BUS_ERROR``, ``SELFTEST``, ``IRQ_ENABLE``,
+  ``IRQ_STATUS`` and ``CYCLE``, the last as its distance from the edge of the
+  read
+
+Outcomes
+~~~~~~~~
+
+A run is reported when ``mismatch_o``, ``fatal_o`` or ``irq_o`` rises after
+start-up. Every interrupt event is enabled, and none occurs in the
+fault-free run, so ``irq_o`` carries the internal faults that do not end in
+FAILED, such as a corrected ECC error or a synchronizer disagreement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - outcome
+     - rule
+   * - masked
+     - nothing reported, and the port trace (requests in order, without
+       their edges), the core state words, the memory, the device log and
+       the register readout equal the fault-free run's. A masked run whose
+       accesses moved in time is counted on its own line
+   * - reported, recovered
+     - reported, and the writes, the device reads, the memory, the device
+       log and the core state words equal the fault-free run's. Normal reads
+       can repeat after a rollback, and the status registers count the report
+   * - reported, failed or isolated
+     - reported, and the pair ended in FAILED or ISOLATED
+   * - missed, unsafe
+     - nothing reported, and a write, a device read, a memory word, a device
+       log entry, a core state word or a configuration register (``CTRL``,
+       ``BOOT_PC``, the device regions, ``IRQ_ENABLE``) differs, or the run
+       reaches its edge limit
+   * - missed, safe
+     - nothing reported, and only normal reads or the status and counter
+       registers differ
+
+The summary also counts reported runs in which a write or device read
+differed from the fault-free run before the report. Detection coverage is
+(masked + reported) / injected, at least 99% required, and the probability
+of undetected unsafe failure is missed unsafe / injected. The values and
+formulas are the project's own, because the copy at hand of the thesis
+"Experimental Assessment of Fault Coverage for Fault-Tolerant
+High-Performance Processors" ends within section 6-2, before its own.
+
+``make campaign-lsc`` fails when a run crashes, exits with an error, passes
+its 120 s wall-clock watchdog or leaves an incomplete record, when the
+fault-free run does not end clean, when a mapped flop holds no RTL register
+bit or the model lacks one, and when detection coverage is below 99%.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - outcome
+     - runs
+     - share
+   * - masked
+     - 497
+     - 24.85%
+   * - reported, recovered
+     - 1,035
+     - 51.75%
+   * - reported, failed
+     - 468
+     - 23.40%
+   * - missed, safe
+     - 0
+     - 0%
+   * - missed, unsafe
+     - 0
+     - 0%
+
+The fault-free run executes from edge 18 to edge 1,939 with 239 writes, 147
+normal reads and 61 device reads at the system port. The 4,669 sites weigh
+1,746.6 um2, and 677 of the upsets (34%) hit the safe-state words. No masked
+run moved an access in time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - required
+     - measured
+     - make target
+   * - detection coverage
+     - at least 99% of 2,000
+     - 100.00%
+     - ``make campaign-lsc``
+   * - probability of undetected unsafe failure
+     -
+     - 0.00%
+     - ``make campaign-lsc``
+
+In 5 of the reported runs a wrong access reached the system before
+``fatal_o`` rose. Each was an upset in the system port register
+(``u_bus.sys_addr_q``, ``u_bus.sys_wdata_q``) while it held a request that
+the system accepted on that edge. The parity of the port register is checked
+on every edge, so ``fatal_o`` rose within three edges of the upset, but the
+access itself had already left. The known issues list this case.
