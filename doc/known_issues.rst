@@ -10,16 +10,23 @@ the mutants or reading, and limits of the checks, each with its reason.
 
    * - issue
      - reason
-   * - The one miss of ``make campaign`` (99.95% masked or reported) and of
-       ``make campaign-long`` (99.95%) is run 1547, an upset of
-       ``u_reset_sync.stage2_q`` at cycle 2654 for 1 and 3 cycles. It resets
-       the block, so the pin is asserted again, it is high on cycles where
-       the golden pin is low, reset and rollback requests, an interrupt and
-       a log entry are lost, and software is out of step. It is counted as
-       unsafe. No other run missed.
-     - The reset synchronizer had one chain in that run. It now has two
-       (design review RST-1), and neither campaign has been run on the
-       change.
+   * - The min build has not been laid out again since the two-chain reset
+       synchronizer and the control copies were added, so ``make pnr-fcu``,
+       ``make gl-test`` and ``make gl-reset`` have not run on this RTL and
+       the layout figures in the README are release 1.1's. One attempt on an
+       intermediate RTL (the two-chain reset synchronizer only) was killed
+       by the machine running out of memory in detailed routing, at 7.8 GB
+       peak, while test builds ran beside it.
+     - The layout needs the machine to itself, at the start of a session.
+   * - ``make synth-lsc`` and ``make pnr-lsc`` figures of the layout are
+       from jf_lsc before every flop group was checked. The synthesis was
+       rerun on the final RTL (+17.5 ps setup at WC), the layout was not.
+     - The layout needs the machine to itself, at the start of a session.
+   * - In ``make campaign`` and ``make campaign-long`` 32 reported runs had
+       an output differ from the golden run before the internal fault was
+       reported.
+     - Not analysed run by run. A check reports on the edge after it sees
+       an upset, so an output driven from the upset flop can differ first.
    * - ``make pnr`` at 32 lines, 8 pairs and log depth 32 has not completed
        in three attempts. The third, on release 1.0's RTL, reached detailed
        routing with 47,506 cells, no global-route overflow, +265.7 ps worst
@@ -113,9 +120,6 @@ the mutants or reading, and limits of the checks, each with its reason.
        2^32 cycles.
      - No test holds that many corrections, and the cycle counter is not in
        the specification's test access table, so it cannot be preset.
-   * - jf_lsc's bound checkers do not run at the end-to-end level with
-       Jackfish-FCU.
-     - The end-to-end build does not read ``dv/lsc/checkers/checkers.f``.
    * - An upset in a pin flop of one core copy while the pin is released
        drives ``err_out_n_o`` low for the rest of that cycle, high for one
        cycle, and low again from the reload. The monitor sees a short glitch
@@ -143,3 +147,49 @@ the mutants or reading, and limits of the checks, each with its reason.
        model expects 0x12). The cause in the Verilog models was not found.
      - ``make gl-reset`` runs the Verilog cell models in Icarus, which
        cannot run the class-based testbench.
+   * - ``lsc_control_flop_fatal`` is a listed known failure on every build.
+       After a deposit into ``u_ctrl.freeze_mismatch_q`` in STOPPED, FAILED
+       comes on the specified edge, but the MISMATCH event is also set one
+       edge earlier, which the reference model does not predict. Its runs on
+       the min and default builds are left out of ``make coverage``.
+     - The specification does not say which events an upset of a recovery
+       control flop may set before FAILED.
+   * - In ``make campaign-lsc`` five reported runs (upsets of
+       ``u_bus.sys_addr_q`` or ``sys_wdata_q`` while the system accepted the
+       request) let a wrong access reach the system before ``fatal_o`` rose.
+     - The port register is checked on the edge after it is loaded, see the
+       row on the port register above.
+   * - jf_lbist has not been synthesized or laid out, so its 800 MHz clock is
+       not measured, and it is not counted in ``make coverage`` or proved in
+       ``make formal``. Its synthesis needs ``OPENROAD_CLKGATE`` defined, so
+       that ``jf_clock_gate`` maps to the platform's clock gate cell, and a
+       check that exactly one such cell is in the netlist.
+     - Not started. The block's first version lands with its tests.
+   * - jf_lbist's CUT control flops (the gate enable, test mode, isolation
+       and CUT reset flops, the hand-back phase and count) and the
+       sequencer's phase are single flops. One upset can reset, clamp or
+       stop the clock of the CUT while it is in normal use, and nothing
+       reports it.
+     - Three voted copies kept apart in synthesis would close it. Not built.
+   * - jf_lbist's RELEASE has no timeout. A system that never drops the
+       acknowledge holds jf_lbist in RELEASE, which shows only through
+       refused periodic starts raising ``timeout_o``.
+     - The plan gives no bound for the acknowledge's fall.
+   * - jf_lbist's configuration parity misses two cases. A ``CTRL`` write
+       recomputes the parity of ``CTRL`` from the current ``LOCK`` flop, so
+       an upset of ``LOCK`` followed by a ``CTRL`` write is not detected, and
+       ``IRQ_ENABLE`` and the APB write data flops carry no parity.
+     - Found by reading the register file. Not fixed yet.
+   * - Rows 2 and 13 of jf_lbist's mutant table are waived by reasoning (a
+       counter reset value reloaded before it is read, and the read address
+       capture used only in a read's wait state). An eqy proof of row 2 did
+       not close by induction.
+     - No proof was found in the time given.
+   * - jf_lbist's ``FAIL_COUNT`` saturation is not driven by any test, because
+       it needs 65,535 failing sessions. Sessions at the min build with fewer
+       than 25 unload pulses never reach the MISR's top bit, so only the longer
+       tests exercise its feedback. The system model changes ``test_ack_i``
+       only at falling edges of ``clk``, so an acknowledge seen one cycle late
+       by the synchronizer is not modelled.
+     - The first needs too long a run for CI. The other two are limits of
+       the tests as written.
