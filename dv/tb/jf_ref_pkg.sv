@@ -6,7 +6,7 @@ package jf_ref_pkg;
   // size limits
   localparam int MAX_FAULTS = 512;
   localparam int MAX_PAIRS = 8;
-  localparam int NUM_INTERNAL = 9;
+  localparam int NUM_INTERNAL = 10;
   localparam int MAX_ACKS = MAX_PAIRS + 2;
   localparam int NUM_PROFILES = 4;
   localparam int QUEUE_DEPTH = 2;
@@ -50,6 +50,15 @@ package jf_ref_pkg;
   localparam int INT_VOTE = 6;
   localparam int INT_FAULT_SYNC = 7;
   localparam int INT_ACK_SYNC = 8;
+  localparam int INT_RST_SYNC = 9;
+
+  // read selects of the register file
+  localparam int READ_MISC = 0;
+  localparam int READ_STATUS = 1;
+  localparam int READ_INJECT = 2;
+  localparam int READ_LEVEL = 3;
+  localparam int READ_POLICY = 4;
+  localparam int READ_SELECTS = 5;
 
   // event bits
   localparam int EV_INTERRUPT = 0;
@@ -168,6 +177,10 @@ package jf_ref_pkg;
     SYNC_ACK_B2,
     SYNC_ACK_HELD_A,
     SYNC_ACK_HELD_B,
+    SYNC_RST_A1,
+    SYNC_RST_A2,
+    SYNC_RST_B1,
+    SYNC_RST_B2,
     SYNC_FLOPS
   } sync_flop_e;
 
@@ -265,9 +278,12 @@ package jf_ref_pkg;
     int fault_words;
     bit [MAX_FAULTS-1:0] fault_mask;
 
-    // reset synchronizer and edge number
-    bit reset_sync1;
-    bit reset_sync2;
+    // reset synchronizer chains and edge number
+    bit rst_a1;
+    bit rst_a2;
+    bit rst_b1;
+    bit rst_b2;
+    bit rst_differed;
     longint now;
 
     // configuration
@@ -376,8 +392,6 @@ package jf_ref_pkg;
     longint fifo_written_edge[$];
     int fifo_store_flip[$];
     longint fifo_store_flip_edge[$];
-    int unsigned fifo_phantom;
-    int unsigned entries_dropped;
     int store_read_flip;
     bit store_read_bypass;
     bit [31:0] overflow_count;
@@ -396,6 +410,11 @@ package jf_ref_pkg;
     bit read_error;
     bit [31:0] read_value;
 
+    // read selects of the register file and the word index they read, sampled on every edge
+    bit [READ_SELECTS-1:0] read_selects;
+    bit [8:0] select_index;
+    bit [31:0] stray_rdata;
+
     function new(int num_faults, int num_pairs, int log_depth);
       fault_count = num_faults;
       pair_count = num_pairs;
@@ -410,8 +429,11 @@ package jf_ref_pkg;
 
     // flops in reset, called on every edge while rst_n is low and once when it falls
     function void async_reset();
-      reset_sync1 = 1'b0;
-      reset_sync2 = 1'b0;
+      rst_a1 = 1'b0;
+      rst_a2 = 1'b0;
+      rst_b1 = 1'b0;
+      rst_b2 = 1'b0;
+      rst_differed = 1'b0;
       now = -1;
       edge_count = '1;
       occurrences_total = 0;
@@ -516,8 +538,6 @@ package jf_ref_pkg;
       fifo_written_edge.delete();
       fifo_store_flip.delete();
       fifo_store_flip_edge.delete();
-      fifo_phantom = 0;
-      entries_dropped = 0;
       store_read_flip = -1;
       store_read_bypass = 1'b0;
       overflow_count = '0;
@@ -534,6 +554,9 @@ package jf_ref_pkg;
       read_stage = 0;
       read_error = 1'b0;
       read_value = '0;
+      read_selects = '0;
+      select_index = '0;
+      stray_rdata = '0;
 
       drive_outputs(1'b0, '0, 1'b0, 1'b0);
     endfunction
@@ -544,8 +567,9 @@ package jf_ref_pkg;
     endfunction
 
     // an internal fault in the first cycles would stamp an edge before 0, so it reads 0
+    // timestamps are t - 3 modulo 2^64, so edges 0 to 2 stamp just below the wrap
     static function bit [63:0] stamp(longint edge_number);
-      return (edge_number < 0) ? 64'd0 : 64'(edge_number);
+      return 64'(edge_number);
     endfunction
 
     static function bit [1:0] raise(bit [1:0] severity, bit escalate);
@@ -955,6 +979,10 @@ package jf_ref_pkg;
         SYNC_ACK_B2: ack2_b[index] = value;
         SYNC_ACK_HELD_A: ack_held_a[index] = value;
         SYNC_ACK_HELD_B: ack_held_b[index] = value;
+        SYNC_RST_A1: rst_a1 = value;
+        SYNC_RST_A2: rst_a2 = value;
+        SYNC_RST_B1: rst_b1 = value;
+        SYNC_RST_B2: rst_b2 = value;
         default: ;
       endcase
     endfunction
@@ -973,6 +1001,16 @@ package jf_ref_pkg;
         hold.cycles = cycles - 1;
         forces.push_back(hold);
       end
+    endfunction
+
+    // both reset chains shift in a 1 on every edge with rst_n high
+    function void step_reset_chains();
+      rst_differed = rst_a2 ^ rst_b2;
+      rst_a2 = rst_a1;
+      rst_b2 = rst_b1;
+      rst_a1 = 1'b1;
+      rst_b1 = 1'b1;
+      apply_forces();
     endfunction
 
     // forced flops overrule what they loaded on this edge
@@ -1217,7 +1255,7 @@ package jf_ref_pkg;
     endfunction
 
     function int log_total();
-      return fifo.size() + int'(fifo_phantom);
+      return fifo.size();
     endfunction
 
     // Places 0 and 1 are registers, read until the entry leaves them. With fewer entries the
@@ -1248,16 +1286,6 @@ package jf_ref_pkg;
       store_read_bypass = bypass;
     endfunction
 
-    // the count adds places after the entries, or drops the newest entries
-    function void upset_log_count(int bit_index);
-      int total = log_total() ^ (1 << bit_index);
-      internal_detect_next(INT_LOG_PARITY);
-      while (fifo.size() > total) begin
-        fifo_pop_back();
-        entries_dropped++;
-      end
-      fifo_phantom = (total > fifo.size()) ? total - fifo.size() : 0;
-    endfunction
 
     // a sum stage holding 0 gains 2^bit, added after the stages still ahead of it
     function bit upset_overflow_stage(int stage, int bit_index);
@@ -1277,7 +1305,64 @@ package jf_ref_pkg;
 
     // an upset in the setup cycle of a read is part of the value it returns
     function void refresh_read();
-      if (read_stage == 1 && !read_error) read_value = peek(transfer_addr);
+      if (read_stage == 1) read_value = selected_word();
+    endfunction
+
+    // the select that a read of addr sets, none for an unmapped address
+    function int read_select_of(bit [11:0] addr);
+      if (!is_mapped(addr)) return -1;
+      if (addr < ADDR_STATUS0) return READ_MISC;
+      if (in_array(addr, ADDR_STATUS0, 16)) return READ_STATUS;
+      if (in_array(addr, ADDR_INJECT0, 16)) return READ_INJECT;
+      if (in_array(addr, ADDR_LEVEL0, 16)) return READ_LEVEL;
+      return READ_POLICY;
+    endfunction
+
+    function bit [31:0] select_word(int select, bit [8:0] index);
+      case (select)
+        READ_MISC: return peek({4'd0, index[5:0], 2'b00});
+        READ_STATUS: return peek(ADDR_STATUS0 + {6'd0, index[3:0], 2'b00});
+        READ_INJECT: return peek(ADDR_INJECT0 + {6'd0, index[3:0], 2'b00});
+        READ_LEVEL: return peek(ADDR_LEVEL0 + {6'd0, index[3:0], 2'b00});
+        default: return peek(ADDR_POLICY0 + {1'b0, index, 2'b00});
+      endcase
+    endfunction
+
+    // prdata of the next cycle is the OR of every select set in this one
+    function bit [31:0] selected_word();
+      bit [31:0] word = '0;
+      for (int s = 0; s < READ_SELECTS; s++) if (read_selects[s]) word |= select_word(s, select_index);
+      return word;
+    endfunction
+
+    // A select inverted between two edges. Inside the setup cycle of a read it changes the
+    // response, and outside it prdata carries the selected word for one cycle.
+    function void upset_read_select(int select);
+      read_selects[select] = !read_selects[select];
+      if (read_stage != 1) stray_rdata = selected_word();
+      internal_detect_next(INT_CFG_PARITY);
+    endfunction
+
+    // word index inverted in the setup cycle of a POLICY or INJECT write, or of a read
+    function void upset_select_index(int bit_index);
+      select_index[bit_index] = !select_index[bit_index];
+      if (write_pending && write_ok &&
+          (in_array(transfer_addr, ADDR_POLICY0, fault_count) ||
+           in_array(transfer_addr, ADDR_INJECT0, fault_words)))
+        transfer_addr[bit_index+2] = !transfer_addr[bit_index+2];
+      internal_detect_next(INT_CFG_PARITY);
+    endfunction
+
+    // the read error flag counts only in the setup cycle of a read
+    function void upset_read_error();
+      if (read_stage == 1) read_error = !read_error;
+      internal_detect_next(INT_CFG_PARITY);
+    endfunction
+
+    // write data changed in the setup cycle of an accepted write is stored as it is
+    function void upset_transfer_data(int bit_index);
+      if (write_pending) transfer_data[bit_index] = !transfer_data[bit_index];
+      internal_detect_next(INT_CFG_PARITY);
     endfunction
 
     // the request and isolate flops drive their outputs straight away
@@ -1327,7 +1412,7 @@ package jf_ref_pkg;
 
     // state in the current cycle
     function bit internal_reset();
-      return !reset_sync2;
+      return !(rst_a2 || rst_b2);
     endfunction
 
     function bit fatal_state();
@@ -1407,7 +1492,6 @@ package jf_ref_pkg;
       bit cfg_bad;
 
       int fifo_before;
-      int real_before;
       int queue_before;
       int unsigned counted = 0;
       int unsigned added;
@@ -1423,10 +1507,9 @@ package jf_ref_pkg;
         return;
       end
 
-      // reset synchronizer holds the block until edge 0
-      if (!reset_sync2) begin
-        reset_sync2 = reset_sync1;
-        reset_sync1 = 1'b1;
+      // both reset chains hold the block until edge 0, and the first to release frees it
+      if (!(rst_a2 || rst_b2)) begin
+        step_reset_chains();
         return;
       end
       now++;
@@ -1457,7 +1540,12 @@ package jf_ref_pkg;
         next_rdata = read_value;
         next_error = read_error;
         next_response = 1'b1;
+      end else begin
+        next_rdata = stray_rdata;
       end
+      stray_rdata = '0;
+      read_selects = '0;
+      select_index = paddr[10:2];
       if (!busy && psel) begin
         if (penable) apb_protocol_errors++;
         transfer_addr = paddr;
@@ -1472,6 +1560,7 @@ package jf_ref_pkg;
           read_error = !is_mapped(paddr);
           read_stage = 1;
           start_read = 1'b1;
+          if (read_select_of(paddr) >= 0) read_selects[read_select_of(paddr)] = 1'b1;
         end
       end
 
@@ -1641,6 +1730,7 @@ package jf_ref_pkg;
         detect_next[INT_FAULT_SYNC] = 1'b1;
       if ((((ack_differed & (ack2_a ^ ack2_b)) | (ack_held_a ^ ack_held_b)) & ack_mask) != 0)
         detect_next[INT_ACK_SYNC] = 1'b1;
+      if (rst_differed && (rst_a2 != rst_b2)) detect_next[INT_RST_SYNC] = 1'b1;
       intfault = detect | (intfault & ~intfault_clear);
 
       // rollback sequencers
@@ -1662,7 +1752,6 @@ package jf_ref_pkg;
 
       // log drain, arrival and pop, fullness judged before the edge
       fifo_before  = log_total();
-      real_before  = fifo.size();
       queue_before = queue.size();
       if (queue_before > 0) begin
         if (fifo_before >= depth) begin
@@ -1684,24 +1773,20 @@ package jf_ref_pkg;
         else counted += vector.size();
       end
       if (pop_cmd && fifo_before > 0) begin
-        if (fifo.size() > 0) begin
-          // place 2 moves up through the read register, or through the bypass word when it
-          // was written on the edge before
-          if (store_read_flip >= 0 && real_before >= 3 &&
-              (fifo_written_edge[2] == now - 1) == store_read_bypass) begin
-            fifo[2] = flip_entry(fifo[2], store_read_flip);
-            fifo_stamp_error[2] = 1'b1;
-          end
-          if (real_before >= 3 && fifo_store_flip[2] >= 0 && now >= fifo_store_flip_edge[2] + 2)
-          begin
-            fifo[2] = flip_entry(fifo[2], fifo_store_flip[2]);
-            fifo_stamp_error[2] = 1'b1;
-          end
-          if (real_before >= 3) fifo_store_flip[2] = -1;
-          fifo_pop_front();
-        end else begin
-          fifo_phantom--;
+        // place 2 moves up through the read register, or through the bypass word when it was
+        // written on the edge before
+        if (store_read_flip >= 0 && fifo_before >= 3 &&
+            (fifo_written_edge[2] == now - 1) == store_read_bypass) begin
+          fifo[2] = flip_entry(fifo[2], store_read_flip);
+          fifo_stamp_error[2] = 1'b1;
         end
+        if (fifo_before >= 3 && fifo_store_flip[2] >= 0 && now >= fifo_store_flip_edge[2] + 2)
+        begin
+          fifo[2] = flip_entry(fifo[2], fifo_store_flip[2]);
+          fifo_stamp_error[2] = 1'b1;
+        end
+        if (fifo_before >= 3) fifo_store_flip[2] = -1;
+        fifo_pop_front();
       end
       store_read_flip = -1;
       overflow_total += 64'(counted);
@@ -1752,7 +1837,7 @@ package jf_ref_pkg;
       ack2_b = ack1_b;
       ack1_a = ack_port;
       ack1_b = ack_port;
-      apply_forces();
+      step_reset_chains();
       ack_level_before = ack_level;
       settle_ack_level();
       fatal_req = fatal_req_next;
@@ -1776,7 +1861,7 @@ package jf_ref_pkg;
       if (extra_write) apply_write(extra_addr, extra_data);
 
       // read value of the register state after the setup edge
-      if (start_read) read_value = read_error ? 32'd0 : peek(transfer_addr);
+      if (start_read) read_value = selected_word();
       drive_outputs(next_ready, next_rdata, next_error, next_response);
     endfunction
 

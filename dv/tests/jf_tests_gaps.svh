@@ -43,6 +43,10 @@
     if (site >= SITE_PAIR_ANY_STATE && site <= SITE_PAIR_ANY_PARITY) return INT_PAIR_PARITY;
     if (site >= SITE_LOG_PLACE0 && site <= SITE_FIRST_PARITY) return INT_LOG_PARITY;
     if (site >= SITE_APB_PREADY && site <= SITE_EVENT_FLOP_PARITY) return INT_CFG_PARITY;
+    if (site >= SITE_QUEUE_OCCUPANCY_B && site <= SITE_FIFO_BYPASS_FLAG_B) return INT_LOG_PARITY;
+    if (site >= SITE_APB_STATE && site <= SITE_APB_STATE_PARITY) return INT_CFG_PARITY;
+    if (site == SITE_ACK_SYNC_DETECTOR) return INT_ACK_SYNC;
+    if (site == SITE_RST_SYNC_DETECTOR) return jf_ref_pkg::INT_RST_SYNC;
     return -1;
   endfunction
 
@@ -64,7 +68,7 @@
                `JF_DUT.u_log.parity_err_q);
       check_eq("INTFAULT flops", 32'(model.intfault), 32'(`JF_DUT.u_regs.u_event.intfault_q));
       check_eq("log count", model.log_total(), `JF_DUT.u_log.u_fifo.count_q);
-      for (int k = 0; k < 2 && k < model.log_count() && model.fifo_phantom == 0; k++) begin
+      for (int k = 0; k < 2 && k < model.log_count(); k++) begin
         entry = model.log_entry(k);
         expected = {entry.ts, entry.esc, entry.sev, entry.index};
         place = (k == 0) ? `JF_DUT.u_log.u_fifo.head_q : `JF_DUT.u_log.u_fifo.second_q;
@@ -159,12 +163,6 @@
     endcase
   endtask
 
-  function bit modelled_empty_queue(string what);
-    if (model.queue.size() == 0 && model.vector == null) return 1;
-    tb_error($sformatf("testbench: %s with occurrences queued is not modelled", what));
-    return 0;
-  endfunction
-
   // Sites added with the live-time rules. Each inverts one flop in the design and gives the
   // model the same upset.
   task gap_upset(upset_site_e site, int index, int bit_index);
@@ -207,11 +205,39 @@
           `JF_DUT.u_log.u_queue.next_index_q[bit_index] <=
               !`JF_DUT.u_log.u_queue.next_index_q[bit_index];
         else `JF_DUT.u_log.u_queue.control_par_q <= `JF_DUT.u_log.u_queue.control_par_q ^ 1'b1;
-        if (modelled_empty_queue(site.name())) model.internal_detect_next(INT_LOG_PARITY);
+        model.internal_detect_next(INT_LOG_PARITY);
+      end
+      SITE_QUEUE_OCCUPANCY_B: begin
+        `JF_DUT.u_log.u_queue.u_occupancy_b.value_q[bit_index] <=
+            !`JF_DUT.u_log.u_queue.u_occupancy_b.value_q[bit_index];
+        model.internal_detect_next(INT_LOG_PARITY);
+      end
+      SITE_QUEUE_NEXT_INDEX_B: begin
+        `JF_DUT.u_log.u_queue.u_next_index_b.value_q[bit_index] <=
+            !`JF_DUT.u_log.u_queue.u_next_index_b.value_q[bit_index];
+        model.internal_detect_next(INT_LOG_PARITY);
       end
       SITE_FIFO_COUNT: begin
         `JF_DUT.u_log.u_fifo.count_q[bit_index] <= !`JF_DUT.u_log.u_fifo.count_q[bit_index];
-        model.upset_log_count(bit_index);
+        model.internal_detect_next(INT_LOG_PARITY);
+      end
+      SITE_FIFO_COUNT_B: begin
+        `JF_DUT.u_log.u_fifo.u_count_b.value_q[bit_index] <=
+            !`JF_DUT.u_log.u_fifo.u_count_b.value_q[bit_index];
+        model.internal_detect_next(INT_LOG_PARITY);
+      end
+      SITE_FIFO_READ_POINTER_B, SITE_FIFO_WRITE_POINTER_B, SITE_FIFO_HEAD_VALID_B,
+          SITE_FIFO_BYPASS_FLAG_B: begin
+        case (site)
+          SITE_FIFO_READ_POINTER_B:
+          `JF_DUT.u_log.u_fifo.u_read_ptr_b.value_q <= `JF_DUT.u_log.u_fifo.u_read_ptr_b.value_q ^ 1'b1;
+          SITE_FIFO_WRITE_POINTER_B:
+          `JF_DUT.u_log.u_fifo.u_write_ptr_b.value_q <= `JF_DUT.u_log.u_fifo.u_write_ptr_b.value_q ^ 1'b1;
+          SITE_FIFO_HEAD_VALID_B:
+          `JF_DUT.u_log.u_fifo.u_head_valid_b.value_q <= `JF_DUT.u_log.u_fifo.u_head_valid_b.value_q ^ 1'b1;
+          default: `JF_DUT.u_log.u_fifo.u_bypass_b.value_q <= `JF_DUT.u_log.u_fifo.u_bypass_b.value_q ^ 1'b1;
+        endcase
+        model.internal_detect_next(INT_LOG_PARITY);
       end
       SITE_FIFO_READ_POINTER, SITE_FIFO_WRITE_POINTER, SITE_FIFO_HEAD_VALID,
           SITE_FIFO_BYPASS_FLAG, SITE_FIFO_CONTROL_PARITY: begin
@@ -226,9 +252,6 @@
           `JF_DUT.u_log.u_fifo.bypass_q <= `JF_DUT.u_log.u_fifo.bypass_q ^ 1'b1;
           default: `JF_DUT.u_log.u_fifo.control_par_q <= `JF_DUT.u_log.u_fifo.control_par_q ^ 1'b1;
         endcase
-        if (model.log_total() != 0)
-          tb_error($sformatf("testbench: %s in a log that holds entries is not modelled",
-                             site.name()));
         model.internal_detect_next(INT_LOG_PARITY);
       end
 
@@ -314,14 +337,27 @@
       end
       SITE_APB_WRITE_DATA: begin
         `JF_DUT.u_regs.u_apb.wr_data_q[bit_index] <= !`JF_DUT.u_regs.u_apb.wr_data_q[bit_index];
-        model.internal_detect_next(INT_CFG_PARITY);
+        model.upset_transfer_data(bit_index);
       end
       SITE_APB_INDEX: begin
         `JF_DUT.u_regs.u_apb.index_q[bit_index] <= !`JF_DUT.u_regs.u_apb.index_q[bit_index];
-        model.internal_detect_next(INT_CFG_PARITY);
+        model.upset_select_index(bit_index);
       end
       SITE_APB_READ_BAD: begin
         `JF_DUT.u_regs.u_apb.read_bad_q <= `JF_DUT.u_regs.u_apb.read_bad_q ^ 1'b1;
+        model.upset_read_error();
+      end
+      SITE_APB_STATE: begin
+        `JF_DUT.u_regs.u_apb.state_q[bit_index] <= !`JF_DUT.u_regs.u_apb.state_q[bit_index];
+        model.internal_detect_next(INT_CFG_PARITY);
+      end
+      SITE_APB_STATE_B: begin
+        `JF_DUT.u_regs.u_apb.u_state_b.value_q[bit_index] <=
+            !`JF_DUT.u_regs.u_apb.u_state_b.value_q[bit_index];
+        model.internal_detect_next(INT_CFG_PARITY);
+      end
+      SITE_APB_STATE_PARITY: begin
+        `JF_DUT.u_regs.u_apb.state_par_q <= `JF_DUT.u_regs.u_apb.state_par_q ^ 1'b1;
         model.internal_detect_next(INT_CFG_PARITY);
       end
       SITE_APB_KEY_ARMED: begin
@@ -348,7 +384,7 @@
           default:
           `JF_DUT.u_regs.u_apb.rd_policy_q <= `JF_DUT.u_regs.u_apb.rd_policy_q ^ 1'b1;
         endcase
-        model.internal_detect_next(INT_CFG_PARITY);
+        model.upset_read_select(index);
       end
       SITE_READ_DATA: begin
         `JF_DUT.u_regs.u_rdmux.prdata_q[bit_index] <= !`JF_DUT.u_regs.u_rdmux.prdata_q[bit_index];
@@ -381,6 +417,17 @@
         `JF_DUT.u_regs.u_event.parity_q <= `JF_DUT.u_regs.u_event.parity_q ^ 1'b1;
         model.internal_detect_next(INT_CFG_PARITY);
       end
+
+      // synchronizer detectors and the reset chain disagreement flop
+      SITE_ACK_SYNC_DETECTOR: begin
+        `JF_DUT.ack_sync_err_q <= `JF_DUT.ack_sync_err_q ^ 1'b1;
+        model.internal_detect(INT_ACK_SYNC);
+      end
+      SITE_RST_SYNC_DETECTOR: begin
+        `JF_DUT.rst_sync_err_q <= `JF_DUT.rst_sync_err_q ^ 1'b1;
+        model.internal_detect(jf_ref_pkg::INT_RST_SYNC);
+      end
+      SITE_RST_DIFFER: `JF_DUT.u_reset_sync.differ_q <= `JF_DUT.u_reset_sync.differ_q ^ 1'b1;
       default: tb_error($sformatf("testbench: no upset for %s", site.name()));
     endcase
     model.refresh_read();
@@ -797,80 +844,38 @@
     audit_log();
   endtask
 
-  // the count drops the newest entries, or adds places until pops take them off
+  // control words of the queue and the log, both copies, reported for one cycle and without
+  // any effect on the log
   task test_parity_log_control();
-    longint flip_edge, popped;
-    int pops;
-    logic [31:0] word;
+    upset_site_e sites[$];
     log_setup();
-    probe_window(SITE_QUEUE_OCCUPANCY, 0, 0, "queue occupancy bit 0 upset", 0);
-    probe_window(SITE_QUEUE_OCCUPANCY, 0, 1, "queue occupancy bit 1 upset", 0);
-    probe_window(SITE_QUEUE_NEXT_INDEX, 0, 0, "queue drain index upset", 0);
-    probe_window(SITE_QUEUE_CONTROL_PARITY, 0, 0, "queue control parity upset", 0);
-    probe_window(SITE_FIFO_READ_POINTER, 0, 0, "log read pointer upset, log empty", 0);
-    probe_window(SITE_FIFO_WRITE_POINTER, 0, 0, "log write pointer upset, log empty", 0);
-    probe_window(SITE_FIFO_HEAD_VALID, 0, 0, "log head valid upset, log empty", 0);
-    probe_window(SITE_FIFO_BYPASS_FLAG, 0, 0, "log bypass flag upset, no pop", 0);
-    probe_window(SITE_FIFO_CONTROL_PARITY, 0, 0, "log control parity upset", 0);
-    fill_log(3);
-    drain_log();
-
-    // two entries dropped by clearing count bit 1
-    fill_log(2);
-    checkers_held_off = 1;
-    flip_edge = edge_num;
-    upset(SITE_FIFO_COUNT, 0, 1);
-    wait_pin(0, 12, "log count upset to 0");
-    check_eq("log count upset to 0: pin fall edge", flip_edge + 4, pin_fall_edge);
-    tick(pmic_cfg.ack_delay + 12);
-    check_report(INT_LOG_PARITY, "log count upset to 0");
-    rd_check(REG_LOG_STATUS, 32'd1);
-    rd_check(REG_LOG_HEAD, (32'h1 << ENTRY_VALID_BIT) | (32'(SEV_FATAL) << ENTRY_SEV_LSB) |
-             32'(INT_BASE + INT_LOG_PARITY));
-    release_and_clear("log count upset to 0");
-    drain_log();
-    fill_log(2);
-    drain_log();
-
-    // One entry and bit 6 set make 65 places, above LOG_DEPTH until enough pops. The added
-    // places read stale store words, so every word is written first: a macro store is not
-    // reset, and a word never written can read as a parity error.
-    fill_log(LOG_DEPTH);
-    drain_log();
-    fill_log(1);
-    flip_edge = edge_num;
-    upset(SITE_FIFO_COUNT, 0, 6);
-    wait_pin(0, 12, "log count upset above LOG_DEPTH");
-    check_eq("log count upset above LOG_DEPTH: pin fall edge", flip_edge + 4, pin_fall_edge);
-    tick(pmic_cfg.ack_delay + 12);
-    check_report(INT_LOG_PARITY, "log count upset above LOG_DEPTH");
-    rd_check(REG_LOG_STATUS, 32'd65);
-    pops = 65 - LOG_DEPTH;
-    refuse_release("log count upset, 65 places");
-    pop_expected(QUEUE_FAULT, longint'(model.log_entry(0).ts), "log count upset above LOG_DEPTH",
-                 popped);
-    for (int k = 1; k < pops; k++) begin
-      if (k == pops - 1) refuse_release("log count upset, one place above LOG_DEPTH");
-      wr(REG_LOG_POP, 0);
-      popped = last_done();
+    sites = '{
+        SITE_QUEUE_OCCUPANCY,
+        SITE_QUEUE_NEXT_INDEX,
+        SITE_QUEUE_CONTROL_PARITY,
+        SITE_QUEUE_OCCUPANCY_B,
+        SITE_QUEUE_NEXT_INDEX_B,
+        SITE_FIFO_COUNT,
+        SITE_FIFO_COUNT_B,
+        SITE_FIFO_READ_POINTER,
+        SITE_FIFO_READ_POINTER_B,
+        SITE_FIFO_WRITE_POINTER,
+        SITE_FIFO_WRITE_POINTER_B,
+        SITE_FIFO_HEAD_VALID,
+        SITE_FIFO_HEAD_VALID_B,
+        SITE_FIFO_BYPASS_FLAG,
+        SITE_FIFO_BYPASS_FLAG_B,
+        SITE_FIFO_CONTROL_PARITY
+    };
+    foreach (sites[k]) begin
+      probe_window(sites[k], 0, 0, $sformatf("%s upset, log empty", sites[k].name()), 0);
+      probe_window(sites[k], 0, 1, $sformatf("%s upset, 2 entries", sites[k].name()), 2);
     end
-    release_after_pop(popped, "log count upset above LOG_DEPTH");
-    rd_check(REG_LOG_STATUS, 32'(LOG_DEPTH));
-    for (int k = 0; k < LOG_DEPTH; k++) wr(REG_LOG_POP, 0);
-    rd_check(REG_LOG_STATUS, 32'd0);
-    clear_reports("log count upset above LOG_DEPTH");
-    rd(REG_LOG_OVERFLOW, word);
-    check_eq("occurrences counted as overflow while the log read full",
-             model.overflow_total - snap_overflow - log_overflow_read, word);
-    log_overflow_read += word;
-
-    // the log works again once empty
+    probe_window(SITE_FIFO_COUNT, 0, 6, "log count bit 6 upset, 1 entry", 1);
+    probe_window(SITE_FIFO_COUNT_B, 0, 6, "second log count bit 6 upset, 1 entry", 1);
     fill_log(3);
     drain_log();
-    check_eq("log entries read back vs written and not dropped",
-             model.entries_written - model.entries_dropped, log_popped);
-    measure($sformatf("%0d log entries dropped by count upsets, %0d places popped",
-                      model.entries_dropped, pops + LOG_DEPTH));
+    audit_log();
   endtask
 
   // an idle pipeline gains 2^bit from each stage upset, the count reads its inverted bit

@@ -96,7 +96,20 @@
     SITE_EVENT_FLOP,
     SITE_INTFAULT_FLOP,
     SITE_IRQ_FLOP,
-    SITE_EVENT_FLOP_PARITY
+    SITE_EVENT_FLOP_PARITY,
+    SITE_QUEUE_OCCUPANCY_B,
+    SITE_QUEUE_NEXT_INDEX_B,
+    SITE_FIFO_COUNT_B,
+    SITE_FIFO_READ_POINTER_B,
+    SITE_FIFO_WRITE_POINTER_B,
+    SITE_FIFO_HEAD_VALID_B,
+    SITE_FIFO_BYPASS_FLAG_B,
+    SITE_APB_STATE,
+    SITE_APB_STATE_B,
+    SITE_APB_STATE_PARITY,
+    SITE_ACK_SYNC_DETECTOR,
+    SITE_RST_SYNC_DETECTOR,
+    SITE_RST_DIFFER
   } upset_site_e;
 
   // configuration words under parity
@@ -287,7 +300,7 @@
     case (site)
       SITE_MISMATCH, SITE_REGS_DETECTOR, SITE_INPUT_DETECTOR, SITE_POLICY_DETECTOR,
           SITE_PAIR_DETECTOR, SITE_LOG_DETECTOR, SITE_LOG_VOTE_DETECTOR,
-          SITE_CORE_VOTE_DETECTOR:
+          SITE_CORE_VOTE_DETECTOR, SITE_ACK_SYNC_DETECTOR, SITE_RST_SYNC_DETECTOR:
       return 0;
       default: return 1;
     endcase
@@ -511,7 +524,7 @@
   endtask
 
   task clear_reports(string what);
-    wr(REG_INTFAULT, 32'h7F);
+    wr(REG_INTFAULT, (32'h1 << jf_ref_pkg::NUM_INTERNAL) - 1);
     clear_events();
     tick(2);
     check_eq($sformatf("%s: irq_o after the clear", what), 0, vif.irq);
@@ -1228,6 +1241,9 @@
     upset_and_release(SITE_LOG_DETECTOR, 0, 0, 3, "log detector upset");
     upset_and_release(SITE_LOG_VOTE_DETECTOR, 0, 0, 3, "timestamp vote detector upset");
     upset_and_release(SITE_CORE_VOTE_DETECTOR, 0, 0, 3, "acknowledge vote detector upset");
+    upset_and_release(SITE_ACK_SYNC_DETECTOR, 0, 0, 3, "acknowledge chain detector upset");
+    upset_and_release(SITE_RST_SYNC_DETECTOR, 0, 0, 3, "reset chain detector upset");
+    probe_never(SITE_RST_DIFFER, 0, 0, "reset chain disagreement flop upset");
     audit_log();
   endtask
 

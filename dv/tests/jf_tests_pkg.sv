@@ -322,11 +322,13 @@ package jf_tests_pkg;
 `ifndef JF_GATE_LEVEL
     `include "jf_tests_parity.svh"
     `include "jf_tests_gaps.svh"
+    `include "jf_tests_upsets.svh"
 `endif
     `include "jf_tests_cover.svh"
     // the synchronizer tests force named flops as well
 `ifndef JF_GATE_LEVEL
     `include "jf_tests_sync.svh"
+    `include "jf_tests_reset.svh"
 `endif
 
     task main();
@@ -418,6 +420,13 @@ package jf_tests_pkg;
         "parity_log_overflow_pipe": test_parity_log_overflow_pipe();
         "parity_first_fault": test_parity_first_fault();
         "parity_regs_flops": test_parity_regs_flops();
+        // upsets inside transfers and on busy control words
+        "upset_queue_queued": test_upset_queue_queued();
+        "upset_log_busy": test_upset_log_busy();
+        "upset_apb_transfer": test_upset_apb_transfer();
+        "upset_read_select": test_upset_read_select();
+        "upset_key_command": test_upset_key_command();
+        "upset_first_fault_ts": test_upset_first_fault_ts();
 `endif
         // cover points
         "cover_rb_complete_timeout": test_cover_rb_complete_timeout();
@@ -436,6 +445,10 @@ package jf_tests_pkg;
         "sync_rst_ack_upset": test_sync_rst_ack_upset();
         "sync_rb_ack_upset": test_sync_rb_ack_upset();
         "sync_edge_skew": test_sync_edge_skew();
+        // reset synchronizer chains
+        "rst_chain_upset": test_rst_chain_upset();
+        "rst_short_pulse": test_rst_short_pulse();
+        "rst_release_skew": test_rst_release_skew();
 `endif
         default: tb_error($sformatf("unknown test '%s'", name));
       endcase

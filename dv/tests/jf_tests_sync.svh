@@ -24,13 +24,18 @@
       jf_ref_pkg::SYNC_ACK_B1: return "u_ack_sync.u_chain_b.stage1_q";
       jf_ref_pkg::SYNC_ACK_B2: return "u_ack_sync.u_chain_b.stage2_q";
       jf_ref_pkg::SYNC_ACK_HELD_A: return "u_ack_sync.held_a_q";
-      default: return "u_ack_sync.held_b_q";
+      jf_ref_pkg::SYNC_ACK_HELD_B: return "u_ack_sync.held_b_q";
+      jf_ref_pkg::SYNC_RST_A1: return "u_reset_sync.u_chain_a.stage1_q";
+      jf_ref_pkg::SYNC_RST_A2: return "u_reset_sync.u_chain_a.stage2_q";
+      jf_ref_pkg::SYNC_RST_B1: return "u_reset_sync.u_chain_b.stage1_q";
+      default: return "u_reset_sync.u_chain_b.stage2_q";
     endcase
   endfunction
 
   function bit sync_first_stage(jf_ref_pkg::sync_flop_e flop);
     return flop == jf_ref_pkg::SYNC_LINE_A1 || flop == jf_ref_pkg::SYNC_LINE_B1 ||
-        flop == jf_ref_pkg::SYNC_ACK_A1 || flop == jf_ref_pkg::SYNC_ACK_B1;
+        flop == jf_ref_pkg::SYNC_ACK_A1 || flop == jf_ref_pkg::SYNC_ACK_B1 ||
+        flop == jf_ref_pkg::SYNC_RST_A1 || flop == jf_ref_pkg::SYNC_RST_B1;
   endfunction
 
   function bit sync_held_copy(jf_ref_pkg::sync_flop_e flop);
@@ -58,6 +63,10 @@
       jf_ref_pkg::SYNC_ACK_B2: `JF_DUT.u_ack_sync.u_chain_b.stage2_q[index] <= value;
       jf_ref_pkg::SYNC_ACK_HELD_A: `JF_DUT.u_ack_sync.held_a_q[index] <= value;
       jf_ref_pkg::SYNC_ACK_HELD_B: `JF_DUT.u_ack_sync.held_b_q[index] <= value;
+      jf_ref_pkg::SYNC_RST_A1: `JF_DUT.u_reset_sync.u_chain_a.stage1_q <= value;
+      jf_ref_pkg::SYNC_RST_A2: `JF_DUT.u_reset_sync.u_chain_a.stage2_q <= value;
+      jf_ref_pkg::SYNC_RST_B1: `JF_DUT.u_reset_sync.u_chain_b.stage1_q <= value;
+      jf_ref_pkg::SYNC_RST_B2: `JF_DUT.u_reset_sync.u_chain_b.stage2_q <= value;
       default: tb_error("testbench: no such synchronizer flop");
     endcase
   endtask
@@ -82,7 +91,7 @@
   endtask
 
   task clear_intfault();
-    wr(REG_INTFAULT, (32'h1 << NUM_INT) - 1);
+    wr(REG_INTFAULT, (32'h1 << jf_ref_pkg::NUM_INTERNAL) - 1);
   endtask
 
   // the log since entry first holds the detector entry alone, or nothing
