@@ -156,6 +156,14 @@ def netlist_sites(netlist, areas, registers):
     return sites
 
 
+# An unchanged file keeps its date, so Verilator skips a harness that is already built.
+def write_if_changed(path, text):
+    if os.path.exists(path) and open(path).read() == text:
+        return
+    with open(path, "w") as f:
+        f.write(text)
+
+
 def label(target):
     name, element, bit = target
     return f"{name}[{element}][{bit}]" if element >= 0 else f"{name}[{bit}]"
@@ -209,13 +217,11 @@ def main():
     rtl_bits = sum(width * max(depth, 1) for width, depth in registers.values())
     merged = sum(1 for site in sites if len(site[2]) > 1)
 
-    with open(os.path.join(args.out, "flops.txt"), "w") as f:
-        for name in sorted(registers):
-            f.write(f"{name} {registers[name][0]} {registers[name][1]}\n")
-    with open(os.path.join(args.out, "flops.vlt"), "w") as f:
-        f.write("`verilator_config\n")
-        for name in sorted({name.split(".")[-1] for name in registers}):
-            f.write(f'public_flat_rw -module "*" -var "{name}"\n')
+    write_if_changed(os.path.join(args.out, "flops.txt"),
+                     "".join(f"{name} {registers[name][0]} {registers[name][1]}\n" for name in sorted(registers)))
+    write_if_changed(os.path.join(args.out, "flops.vlt"),
+                     "`verilator_config\n" + "".join(f'public_flat_rw -module "*" -var "{name}"\n'
+                                                      for name in sorted({name.split(".")[-1] for name in registers})))
 
     total = sum(site[1] for site in sites)
     per_register = collections.defaultdict(lambda: [0, 0.0, set()])
