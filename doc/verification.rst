@@ -76,9 +76,7 @@ register file's transfer, command, event and read flops, and
 tests compare the detector flops, ``INTFAULT``, the log count and the two
 oldest log places with the model, and each one-cycle site is checked three
 ways: the pin falls on D + 3, an ``INTFAULT`` clear on D + 1 keeps the bit,
-and a release written on D + 2 takes effect on D + 3. Before count upsets
-every store word is written once, because the specification does not say
-what a word never written since reset reads.
+and a release written on D + 2 takes effect on D + 3.
 ``parity_log_queue`` checks the timestamp of every
 logged LOG_PARITY rise and times release requests on both sides of the edge
 on which a corrupted entry leaves the queue, so those edges are checked to the
@@ -97,6 +95,34 @@ at filter 0 and 15 with the line low and ``sync_line_upset_high`` with it
 high. ``sync_edge_skew`` delays one chain by a cycle on the edge where the
 input changes. The upset tests hold the rollback and reset handshakes in REQ
 and DROP, not in the states that wait for the acknowledge to fall first.
+
+The ``upset_*`` tests drive the upsets whose outcome depends on traffic at
+the moment of the flip. ``upset_queue_queued`` and ``upset_log_busy`` invert
+each field of both copies of the queue and log FIFO control words while two
+queued vectors drain, on the edge before a pop, in the setup cycle of a
+``LOG_HEAD`` read and before a drain into a full log, and expect a log that
+no upset touched. ``upset_apb_transfer`` places each register file transfer
+flop in the setup and response cycles of reads and writes, so that a write
+is taken twice, a read is taken again or ends early with zero data, and the
+host sees an inverted response. ``upset_read_select`` sets every read select
+outside a read with ``paddr`` held from the last transfer and reads
+``prdata`` in the cycle after the flip, and sets or clears a select inside a
+read. ``upset_key_command`` sets command strobes between the two key writes,
+and ``upset_first_fault_ts`` reads ``FF_INFO``, ``FF_TS_LO`` and
+``FF_TS_HI`` in the cycle of a valid-bit upset and after it. Each test also
+states the expected register values and log entries directly, beside the
+model.
+
+The ``rst_*`` tests force the flops of both reset synchronizer chains
+through the same deposits. ``rst_chain_upset`` forces each flop low for 1, 2
+and 5 cycles after release while the pin is asserted and the last pair waits
+in RB_REQ, and checks that no state is lost and that RST_SYNC and its log
+entry appear on the edges of the specification. ``rst_short_pulse`` drives
+``rst_n`` low for one cycle and for 2 ns between two rising edges.
+``rst_release_skew`` holds either chain back by one and by two cycles at
+release and checks edge 0 by a read set up on it and by a fault's timestamp.
+Two cycles apart set RST_SYNC at edge 1, logged with timestamp -2 modulo
+2^64.
 
 The ``jf_regs`` checker also watches the master side of APB. It checks that
 ``psel`` stays high from the setup cycle to the end of the access, that
@@ -216,6 +242,16 @@ tests use ``$urandom`` on fixed seeds.
        ``INTFAULT`` and ``EVENTS`` cleared while the parity detector is live,
        ``FF_INFO`` cleared one edge before, on and after the capture of two
        faults on one cycle
+   * - ``upset_queue_queued``, ``upset_log_busy``
+     - queue and log FIFO control words upset with entries queued, before a
+       pop, in a ``LOG_HEAD`` read and with the log full
+   * - ``upset_apb_transfer``, ``upset_read_select``, ``upset_key_command``,
+       ``upset_first_fault_ts``
+     - transfer, read and command flops upset inside transfers and between
+       the key writes, and the first-fault valid bit around a capture
+   * - ``rst_chain_upset``, ``rst_short_pulse``, ``rst_release_skew``
+     - reset chain flops forced low after release, a one-cycle and a
+       sub-cycle ``rst_n`` pulse, chains released one and two cycles apart
 
 Unit testbenches
 ================
@@ -372,7 +408,9 @@ Fault-injection campaign
 lines, 8 pairs, log depth 32) from a fixed seed and prints the outcome table
 and the figures below. It runs outside CI and writes its results to
 ``<build>/campaign/runs/summary.txt``, which lists every miss with its site
-and effect.
+and effect. The harness is built in the synthesis folder
+(``CAMPAIGN_SYNTH``), so ``make campaign-long`` run after it on the same
+sites reuses the harness and only draws new durations.
 
 Sites and durations
 -------------------
@@ -526,6 +564,48 @@ is left unclassified, when the model holds state that the flop list misses,
 when the flop list, fault list, site table, library or RTL file list is
 missing, when the golden run lacks part of its workload, and when detection
 coverage is below 99%.
+
+Results
+-------
+
+Both runs of this release used the same 2,000 sites and upset cycles on
+16,080 mapped flops, which hold 16,082 RTL register bits. Two bits are
+removed by synthesis, and no flop holds more than one bit, so both reset
+synchronizer chains and both copies of the log control words and of the APB
+transfer state are sites of their own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - masked
+     - reported
+     - missed, safe
+     - missed, unsafe
+     - detection coverage
+     - undetected unsafe
+   * - ``make campaign``, scale one period
+     - 390
+     - 1,610
+     - 0
+     - 0
+     - 100.00%
+     - 0.00%
+   * - ``make campaign-long``, scale four periods
+     - 349
+     - 1,651
+     - 0
+     - 0
+     - 100.00%
+     - 0.00%
+
+No run missed. In each, 32 reported runs showed a different output before
+``INTFAULT`` was set. Two runs hit the reset synchronizer. The upset of its
+disagreement flop was masked, and the upset of the second flop of chain A
+was reported as RST_SYNC. A first synthesis of this release merged each second
+copy of the log control words and of the transfer state into its first copy
+(33 flops holding two bits). The copies were then placed in kept instances,
+and the figures above are from that design.
 
 Mutants
 =======
@@ -786,8 +866,8 @@ Measured results
      - ``make test``, ``log_*`` and the audit in every test
    * - masked or reported upsets
      - at least 99% of 2,000
-     - 99.95%, and 0.05% undetected unsafe (the reset synchronizer, see
-       known issues). 99.95% and 0.05% with a scale of four periods
+     - 100.00%, and 0.00% undetected unsafe. 100.00% and 0.00% with a
+       scale of four periods
      - ``make campaign``, ``make campaign-long``
    * - RTL line coverage
      - at least 90%
