@@ -104,6 +104,7 @@ module regmap_dump #(
     $display("INT_VOTE 0x%h", 32'(INT_VOTE));
     $display("INT_FAULT_SYNC 0x%h", 32'(INT_FAULT_SYNC));
     $display("INT_ACK_SYNC 0x%h", 32'(INT_ACK_SYNC));
+    $display("INT_RST_SYNC 0x%h", 32'(INT_RST_SYNC));
     $display("NUM_INT 0x%h", 32'(NUM_INT));
     $display("EV_INTERRUPT 0x%h", 32'(EV_INTERRUPT));
     $display("EV_RB_DONE 0x%h", 32'(EV_RB_DONE));
