@@ -148,7 +148,8 @@ mkdir -p $(dir $(3)); \
 endef
 
 # Every expected result is counted, so a run that left none counts as failed,
-# and a known failure that matches no run fails the target.
+# and a known failure that matches no run fails the target. Known failures are
+# counted apart, and a known failure that passes counts as failed.
 test:
 	@rm -rf $(RESULTS)
 	@$(MAKE) --no-print-directory -k $(if $(filter -j%,$(MAKEFLAGS)),,-j$(NPROC)) test-runs || true
@@ -165,10 +166,11 @@ test:
 			$(RESULTS)/summary.txt $$list >> $(RESULTS)/summary.txt; \
 	done; \
 	grep -v '^PASS' $(RESULTS)/summary.txt | sort; \
-	passed=$$(grep -c -E '^X?PASS' $(RESULTS)/summary.txt); \
-	failed=$$(grep -c -E '^X?FAIL' $(RESULTS)/summary.txt); \
+	passed=$$(grep -c -E '^PASS' $(RESULTS)/summary.txt); \
+	known=$$(grep -c -E '^XFAIL' $(RESULTS)/summary.txt); \
 	bad=$$(grep -c -E '^(FAIL|XPASS|STALE)' $(RESULTS)/summary.txt); \
-	echo "$$passed passed, $$failed failed"; \
+	echo "$$known known failures, listed with their reasons above"; \
+	echo "$$passed passed, $$bad failed"; \
 	[ $$bad -eq 0 ]
 
 .PHONY: test-runs

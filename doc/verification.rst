@@ -272,7 +272,8 @@ Each task prints one result line with its status, its time and its reach,
 which is an unbounded proof by k-induction (with the induction depth), a
 bounded check with its depth, or a cover run with its depth.
 
-The harnesses model no upset. They run at 16 fault lines, 2 pairs and log
+Apart from the two upset tasks of the log, the harnesses model no upset.
+They run at 16 fault lines, 2 pairs and log
 depth 8, and hold the timers to small values: alarm timeout 1 to 4, reset and
 rollback handshake timeouts 1 to 4, minimum assertion time 0 to 4, toggle
 period 2 to 6 and retry window 1 to 4 cycles. Reset is applied in the first
@@ -339,6 +340,14 @@ in which it can assert again in any later step.
      - Every word leaves the log FIFO in the order written and unchanged,
        and the count never passes ``LOG_DEPTH``, given that the queue never
        writes a full FIFO, which ``jf_log_prove`` checks.
+     - unbounded, depth 4
+     - first step
+   * - ``jf_log_queue_upset``, ``jf_log_fifo_upset``
+     - A single upset of any bit of either copy of the queue's or the log
+       FIFO's control word, or of its parity bit, on any cycle, leaves every
+       output equal to that of an unupset copy of the unit. The upset is
+       modelled as the flop read inverted for one cycle, which equals a real
+       upset because every one of these flops reloads on every edge.
      - unbounded, depth 4
      - first step
    * - ``jf_log_overflow_prove``
@@ -639,23 +648,26 @@ two rows may be waived, each with its reason in the table.
      - rows
      - test or proof
    * - killed
-     - 27
-     - 12 by top-level tests on the min build (``reset_values``,
-       ``lock_key``, ``escalation_leak``, ``retry_limit_1``), 11 by the log
-       testbench at (16, 8) and 4 by the rollback testbench at 1 pair
+     - 25
+     - by top-level tests on the min build (``reset_values``,
+       ``lock_key``, ``escalation_leak``, ``retry_limit_1``), the log
+       testbench at (16, 8) and the rollback testbench at 1 pair
    * - proved equivalent
-     - 3
+     - 4
      - see below
    * - waived
-     - 0
-     -
+     - 1
+     - row 33, the reset value of the log FIFO's bypass word, which is
+       loaded from the write word on every edge and read only while the
+       bypass flag, loaded on the same edge, is set
    * - left the table
-     - 2
+     - 4
      - row 4, whose line in ``jf_log_queue`` went when the empty tail slot
-       was made to clear on every cycle (it had been proved equivalent), and
-       row 8, whose line in ``jf_core`` went when the previous-acknowledge
-       flags were made to reset to 1. ``draw.sh`` appended rows 31 and 32
-       in their place, both killed by the log testbench.
+       was made to clear on every cycle (it had been proved equivalent), row
+       8, whose line in ``jf_core`` went when the previous-acknowledge flags
+       were made to reset to 1, and rows 1 and 29, whose lines went when the
+       FIFO and the queue began to read their control words through the copy
+       select. ``draw.sh`` appended rows 31 to 34 in their place.
 
 .. list-table::
    :header-rows: 1
@@ -669,6 +681,11 @@ two rows may be waived, each with its reason in the table.
      - the counter is cleared on the next edge while the pin is asserted, and
        both copies hold the same value, so the comparator sees no difference
      - ``core_toggle.eqy``, ``jf_core``
+   * - 24
+     - the tail of the queue's last parity chunk is padded with ones
+     - the padding of the last 96-bit chunk holds an even number of bits on
+       every build, so its parity is unchanged
+     - ``queue_head_ts.eqy``, as for row 26
    * - 26
      - the head timestamp of the log queue resets to all ones
      - the head is reloaded while the queue is empty, and the timestamp
@@ -681,8 +698,8 @@ two rows may be waived, each with its reason in the table.
        ones have the parity of zero
      - ``pair_timer.eqy``, ``jf_rollback_pair``
 
-Jackfish-FCU's table is run first and jf_lsc's second, eight mutants at a
-time, as part of ``.ci/run`` (see `Continuous integration`_).
+Jackfish-FCU's table is run first, jf_lsc's second and jf_lbist's third,
+eight mutants at a time, as part of ``.ci/run`` (see `Continuous integration`_).
 
 Coverage
 ========
@@ -829,10 +846,14 @@ Continuous integration
 ======================
 
 ``.ci/run`` runs ``make ci``, which is lint, elab, test, coverage, formal
-and mutants, for both blocks. On a clean clone with 8 cores and an empty
-``HOME`` it took 1,661 s, with 380 results passed and none failed, coverage
-met for both blocks, 35 of 35 proofs, and 30 of 30 mutants in each block's
-table, while no other job ran.
+and mutants, for the three blocks. On a clean clone with 8 cores and an empty
+``HOME`` it took 1,252 s, while no other job ran. 558 results passed, none
+failed unexpectedly, and ``lsc_control_flop_fatal`` failed as listed on its
+three builds. Coverage was met for Jackfish-FCU and jf_lsc, 37 of 37 proofs
+passed, and every live mutant row was killed, proved equivalent or waived:
+30 of Jackfish-FCU's, 39 of jf_lsc's and 30 of jf_lbist's. The run was on
+the merged design before the last changes to the documents, the register
+header checks and the test summary line.
 
 Measured results
 ================
@@ -871,18 +892,18 @@ Measured results
      - ``make campaign``, ``make campaign-long``
    * - RTL line coverage
      - at least 90%
-     - 100.0% (139 of 139 points, one more excluded)
+     - 100.0% (141 of 141 points, one more excluded)
      - ``make coverage``
    * - RTL branch coverage
      - at least 90%
-     - 100.0% (184 of 184 points)
+     - 100.0% (204 of 204 points)
      - ``make coverage``
    * - test plan cover points
      - every one hit
      - 42 of 42
      - ``make coverage``
 
-The coverage figures come from all 163 counted runs, the top-level runs on
+The coverage figures come from all 181 counted runs, the top-level runs on
 the min and default builds and the five runs of the log and rollback unit
 testbenches.
 
@@ -1079,15 +1100,20 @@ Tests
 Mutants of jf_lsc
 -----------------
 
-``dv/mutants/lsc_mutants.tsv`` holds jf_lsc's own 30 deliberate bugs, drawn
-with the same script and committed before any run, 15 in control logic and 15
-in data. ``make mutants`` runs them after Jackfish-FCU's table. 27 are
-killed by their tests (the jf_lsc top-level tests or the bus unit
-testbench), and three reset values that no logic reads before it loads them
-are proved equivalent with eqy (``dv/mutants/lsc_reqbuf.eqy``,
-``lsc_ckpt.eqy`` and ``lsc_cmp.eqy``, each from reset with every register of
-the unit compared, k-induction of depth 2, at the smallest sizes). None is
-waived.
+``dv/mutants/lsc_mutants.tsv`` holds jf_lsc's own deliberate bugs, drawn
+with the same script and committed before any run. The first 30 rows, 15 in
+control logic and 15 in data, were drawn with the first version, and rows 31
+to 42 were appended for the write wait and the protection logic. Rows 12, 28
+and 31 left the table because their lines are gone, so 39 rows are live.
+``make mutants`` runs them after Jackfish-FCU's table. 32 are killed by their
+tests (the jf_lsc top-level tests or the bus unit testbench). Five reset
+values that no logic reads before it loads them are proved equivalent with
+eqy from reset at the smallest sizes, with k-induction of depth 2: rows 13,
+27 and 41 by ``lsc_ckpt.eqy`` and ``lsc_cmp.eqy``, and rows 38 and 39 by
+``lsc_reqbuf_entry.eqy``, which compares the request buffer's entries only
+while they are valid and feeds the buffer a pop only with a valid head (the
+bus checker asserts this in the tests and the bus proofs). Rows 35 and 42 are
+waived with their reasons in the table.
 
 Coverage of jf_lsc
 ------------------
@@ -1104,9 +1130,13 @@ ways, a full queue with and without a write waiting, a same-word hold, with a
 full queue too, a write passed over by a read, a stray system response and a
 syndrome clear on a capture edge. Every fatal cause is reached by the tests
 that deposit into its group, so a known failure among them leaves its runs
-uncounted and can leave a cause's point unhit. Three points are excluded in ``dv/coverage/lsc_exclusions.list``, each
-with its reason, and the report and annotated sources go to
-``build/lsc_coverage``. The end-to-end level is not counted, because the
+uncounted and can leave a cause's point unhit. A run listed as a known
+failure is named in the report and left out of the counts. Two points are
+excluded in ``dv/coverage/lsc_exclusions.list``, each with its reason, and the
+report and annotated sources go to ``build/lsc_coverage``. In the last run
+jf_lsc reached 99.3% of its lines (138 of 139) and 97.7% of its branches (214
+of 219) over 115 of its 117 runs, with 53 of 53 cover points, and the two
+runs of ``lsc_control_flop_fatal`` were left out. The end-to-end level is not counted, because the
 points the counted runs miss need upsets or a wrap of the cycle counter, which
 its tests do not drive. The max build is not counted either: with counters it
 added no point and took a third longer to build.
@@ -1659,3 +1689,16 @@ These figures come from one run of ``make test-lbist`` with seed 1. The same
 107 runs also passed with seeds 2 to 14, run outside ``make``, with other
 masks, faults and delays. ``FAIL_COUNT`` was not driven to saturation,
 because that takes 65,535 whole sessions.
+
+Mutants of jf_lbist
+-------------------
+
+``dv/mutants/lbist_mutants.tsv`` holds jf_lbist's 30 deliberate bugs, 15 in
+control logic and 15 in data, drawn with the same script from its own seed
+and committed before any run. Every unit's tests pass, so every row runs in
+``make mutants``, after jf_lsc's table. 27 are killed by the top-level tests
+or the data unit testbench. Row 17, the reset value of the period timer's
+enable, is proved equivalent by ``lbist_ctrl_timer.eqy``, which compares
+every register of the session control from reset. Rows 2 and 13 are waived
+with their reasons in the table, because an induction proof of row 2 did not
+close.

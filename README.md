@@ -10,17 +10,23 @@ raise an interrupt and start an alarm that turns fatal unless software
 acknowledges it. Every occurrence is logged with a 64-bit timestamp or counted
 as overflow.
 
-Beside it, jf_lsc is a lockstep comparator for one core pair, with delayed
-checking and checkpoint restore. It meets Jackfish-FCU only through fault
-lines and one pair's rollback handshake.
+Beside it sit two companion blocks, each a top level of its own that meets
+Jackfish-FCU only through fault lines. jf_lsc is a lockstep comparator for one
+core pair, with delayed checking and checkpoint restore, and also takes that
+pair's rollback handshake. jf_lbist is a logic BIST controller for periodic
+at-speed self-test of one core.
 
-This is release 1.1 of Jackfish-FCU. It adds two-chain synchronizers on
-every fault line and acknowledge and rules for every parity live time and the
-unused pair state code, and its min build passes `make pnr-fcu`. jf_lsc is
-not part of the release. It is tested at its own top level and end to end
-with Jackfish-FCU, counted by `make coverage`, proved in `make formal`, and
-its default build is synthesized and laid out at 800 MHz. The open items are
-in `doc/known_issues.rst`.
+Main holds release 1.1 of Jackfish-FCU with the hardening planned for release
+1.2: the reset is released through two synchronizer chains, the log's and the
+APB port's control words keep a second copy, and the specification gives a
+rule for every upset outcome. Release 1.2 is named once its min build has been
+laid out again and `make gl-test` and `make gl-reset` pass on that netlist.
+The layout figures below are release 1.1's. jf_lsc now bounds the wait of a
+cleared write behind reads, checks every control flop group and has an upset
+campaign of its own. jf_lbist is new. It is tested at its own top level on
+three builds and end to end with Jackfish-FCU, and its coverage, proofs,
+synthesis and layout are still to come. Neither companion block is part of
+the release. The open items are in `doc/known_issues.rst`.
 
 ```
  fault_i ──► jf_input ──► jf_policy ──┬─────────────────► jf_core ──► err_out_n_o
@@ -42,6 +48,13 @@ in `doc/known_issues.rst`.
             request buffer, store queue,   recovery states  rb_ack_o
             device reads, replay           ◄── rb_req_i, pair_isolate_i
  APB4 ◄──► jf_lsc_regs ──► irq_o
+
+ PRPG ──► phase shifter ──► cut_scan_in_o          cut_scan_out_i ──► jf_lbist_misr
+ jf_lbist_prpg   3 taps a chain                     mask, MISR, compare with SIGNATURE
+ jf_lbist_seq ──► jf_clock_gate ──► cut_clk_o       jf_lbist_ctrl ──► test_req_o, cut_iso_o,
+ shift, capture,  cut_scan_en_o                     session states    cut_test_mode_o, cut_rst_n_o,
+ settle phases                                      ◄── test_ack_i    fail_o, timeout_o, error_o
+ APB4 ◄──► jf_lbist_regs ──► irq_o
 ```
 
 ## Features
@@ -64,11 +77,14 @@ Jackfish-FCU:
   only after a software request, a fresh monitor acknowledge and no fatal
   condition.
 - Every acknowledge through two synchronizer chains and two held copies, so
-  an upset is never read as an acknowledge.
+  an upset is never read as an acknowledge. The reset is released through
+  two chains as well and held only while both hold it, so an upset of one
+  chain resets nothing and is reported.
 - Duplicated reaction and error-out state compared every cycle, parity on
   configuration, per-fault state, escalation timers, pair state, the log
-  queue and store, and a triplicated timestamp counter, with a checker
-  self-test register. Every detected upset is a logged internal fatal fault.
+  queue and store, a second copy of the log's and the APB port's control
+  words, and a triplicated timestamp counter, with a checker self-test
+  register. Every detected upset is a logged internal fatal fault.
 - APB4 register file with a configuration lock and a two-word key unlock.
 
 jf_lsc:
@@ -82,8 +98,35 @@ jf_lsc:
   device reads that reach the system only after a clean check, exactly once.
 - Replay of a device read across a rollback, so a read with side effects
   reaches the device once.
+- A cleared write that loses the system port to a read takes it at the
+  next free edge, ahead of any read, so reads cannot hold back a write.
 - Recovery states with parity, the four-phase rollback handshake with
-  Jackfish-FCU through two-chain synchronizers, isolation and fatal causes.
+  Jackfish-FCU through two-chain synchronizers, isolation and twelve fatal
+  causes. Every flop group is covered by the compare, checked by parity or
+  an inverted copy, or masked by design.
+
+jf_lbist:
+
+- 8 to 64 scan chains of up to 4,095 flops and up to 2^24 - 1 patterns. The
+  default build has 32 chains, a 10-bit chain length and a 20-bit pattern
+  count.
+- A 32-bit PRPG with a phase shifter of three taps a chain, a chain mask for
+  X sources and a 32-bit MISR, 64-bit at 64 chains.
+- Shift at one pulse every `SHIFT_DIV` (2 to 16) cycles and 1 to 4 at-speed
+  capture pulses on consecutive cycles. No CUT pulse comes within
+  `SE_SETTLE` (1 to 15) cycles of a change of scan enable, test mode or
+  isolation.
+- Test time of exactly S + (P+1)LD + P(2S+C) + 2 cycles from SETUP to the
+  outcome.
+- A four-phase request for the CUT through two-chain synchronizers, with a
+  quiesce timeout over both waits, abort by software or by the acknowledge
+  falling, and a hand-back that resets the CUT with its clock running and
+  drops isolation before the reset. A reset of jf_lbist runs the same
+  hand-back.
+- Periodic sessions from a free-running timer, with refused starts counted.
+- Held fault levels `fail_o`, `timeout_o` and `error_o` for Jackfish-FCU, and
+  internal faults from configuration parity, state parity and the
+  acknowledge and reset synchronizers.
 
 ## Documents
 
@@ -91,39 +134,45 @@ jf_lsc:
   cycle.
 - `doc/lsc_interface.rst`: jf_lsc's ports, core contract, registers and
   timing.
-- `doc/microarchitecture.rst`: units, pipelines and protection of both.
+- `doc/lbist_interface.rst`: jf_lbist's ports, CUT contract, registers and
+  timing.
+- `doc/microarchitecture.rst`: units, pipelines and protection of the three
+  blocks.
 - `doc/verification.rst`: testbenches, tests, proofs, coverage, mutants and
-  the upset campaign.
+  the upset campaigns.
 - `doc/design_review.rst`: cases found in review and the tests that cover
   them.
 - `doc/known_issues.rst`: open items and unmet targets.
-- `sw/jf_fcu_regs.h`, `sw/jf_lsc_regs.h`: C register headers.
+- `sw/jf_fcu_regs.h`, `sw/jf_lsc_regs.h`, `sw/jf_lbist_regs.h`: C register
+  headers.
 
 ## Build and test
 
 The test command is `bash .ci/run`, which installs what is missing and runs
 `make ci` (lint, elab, test, coverage, formal and mutants). The tools are
 Verilator 5.052, slang, Yosys 0.69 with read_slang, SymbiYosys with yices,
-eqy with bitwuzla, and a C compiler. The CI wall time is recorded in
+eqy with bitwuzla, a C compiler and Python 3. The CI wall time is recorded in
 `doc/verification.rst`.
 
 | target | what it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the min, default and max builds of both blocks |
-| `make elab` | Yosys elaboration of both blocks, no latch, loop, undriven or multiply driven net |
-| `make test` | top-level tests of both blocks on three builds each, jf_lsc with Jackfish-FCU end to end, the log, rollback and jf_lsc bus unit testbenches, the register header checks |
-| `make coverage` | line, branch and cover point coverage of each block in the runs of `make test` |
+| `make lint` | Verilator `-Wall` and slang on the min, default and max builds of the three blocks |
+| `make elab` | Yosys elaboration of the three blocks, no latch (but the clock gate's in jf_lbist), loop, undriven or multiply driven net |
+| `make test` | top-level tests of the three blocks on three builds each, jf_lsc and jf_lbist with Jackfish-FCU end to end, the log, rollback, jf_lsc bus and jf_lbist data unit testbenches, the register header checks and the phase table check |
+| `make coverage` | line, branch and cover point coverage of Jackfish-FCU and jf_lsc in the runs of `make test` |
 | `make formal` | SymbiYosys proofs of Jackfish-FCU's core, rollback, log, input and policy units and of jf_lsc's bus unit, recovery control and safe state at small sizes |
-| `make mutants` | the 30 deliberate one-line bugs of each block (`dv/mutants/mutants.tsv`, `dv/mutants/lsc_mutants.tsv`), each against its test or eqy proof |
+| `make mutants` | the deliberate one-line bugs of each block (`dv/mutants/mutants.tsv`, `dv/mutants/lsc_mutants.tsv`, `dv/mutants/lbist_mutants.tsv`), each against its test or eqy proof |
 | `make synth` | `synth-fcu` and `synth-lsc`: ASAP7 synthesis of each block's default build, area per unit and worst paths (outside CI) |
 | `make pnr` | `pnr-fcu`, layout of Jackfish-FCU at 32 lines, 8 pairs and log depth 32, or at the min build with `PARAMS_pnr="NUM_FAULTS=16 NUM_PAIRS=1 LOG_DEPTH=8"`, and `pnr-lsc`, layout of jf_lsc's default build (outside CI) |
 | `make gl-test`, `make gl-reset` | `fatal_latency_l0` on the synthesized netlist of the layout build, and that netlist leaving reset from X in Icarus (outside CI) |
-| `make campaign`, `make campaign-long` | 2,000 area-weighted single upsets on the default build, upset durations Weibull with shape 0.8 and a scale of one and four clock periods (outside CI) |
+| `make campaign`, `make campaign-long` | 2,000 area-weighted single upsets on Jackfish-FCU's default build, upset durations Weibull with shape 0.8 and a scale of one and four clock periods (outside CI) |
+| `make campaign-lsc` | 2,000 area-weighted single upsets on jf_lsc's default build running a program, durations Weibull with shape 0.8 and a scale of one 800 MHz period (outside CI) |
 
 Jackfish-FCU's builds are min (16 lines, 1 pair, log 8), default (256, 8,
 32) and max (512, 8, 64). jf_lsc's are min (LAG 1, 16 words, 8 outputs, 1
 input, 4 queue entries, 1 read), default (2, 40, 64, 16, 8, 4) and max (4,
-64, 128, 32, 16, 8).
+64, 128, 32, 16, 8). jf_lbist's are min (8 chains, `CHAIN_LEN_W` 6,
+`PATTERN_W` 8), default (32, 10, 20) and max (64, 12, 24).
 
 ## Measured results
 
@@ -132,20 +181,20 @@ Jackfish-FCU:
 | target | required | measured | source |
 | --- | --- | --- | --- |
 | fatal fault to pin, filter 0 and 15 | 6 and 21 cycles | 6 and 21 on every build, with every line rising, back-to-back APB and all pairs rolling back | `make test`, `fatal_latency_l0`, `fatal_latency_l15` |
-| fatal fault to pin on the netlist | 6 cycles | 6 at each of the test's four measurements, on the synthesized netlist of the routed min build | `make gl-test` |
+| fatal fault to pin on the netlist | 6 cycles | 6 at each of the test's four measurements, on the synthesized netlist of release 1.1's routed min build, not yet rerun | `make gl-test` |
 | alarm timeout deviation | 0 | 0 at 1 and 0xFFFFFF cycles | `make test`, `timers_min`, `timers_max` |
 | toggle period deviation | 0 | 0 at 2 and 0xFFFFFE cycles, and with settings written around the release | `make test`, `timers_min`, `timers_max`, `err_cfg_write_release` |
 | occurrences logged or counted as overflow | all | all, audited in every test | `make test` |
-| upsets masked or reported | 99% of 2,000 | 99.95% (1 unsafe miss, in the reset synchronizer), upset durations Weibull with shape 0.8 and a scale of one clock period | `make campaign` |
-| upsets masked or reported, durations four times longer | | 99.95% (the same miss), scale of four clock periods, as a sensitivity figure | `make campaign-long` |
-| line and branch coverage of Jackfish-FCU's `rtl/` | 90% each | 100.0% of lines, 100.0% of branches (1 point excluded), 42 of 42 cover points | `make coverage` |
-| mutants killed or proved equivalent | 30 | 30 of 30: 27 killed by their tests, 3 proved equivalent with eqy, none waived | `make mutants` |
-| proofs | | 21 of 21 of Jackfish-FCU's tasks pass | `make formal` |
-| clock, default build, slow corner | 480 MHz | worst setup slack +234.7 ps at WC and hold slack +30.8 ps at BC, ideal clock, before placement | `make synth-fcu` |
-| size, default build | | 140,194 cells, 16,036 flops, 18,291 um2 (synthesized with `-noabc`) | `make synth-fcu` |
-| layout, min build (16 lines, 1 pair, log 8) | every net routed, no DRC, no negative slack at WC and BC | every net routed, 0 router DRC violations, worst setup slack +539.1 ps at WC, worst hold slack +29.9 ps at BC (and +61.5 ps at WC), 25,635 cells (without fill), 3,281 um2, 43% utilization | `make pnr-fcu PARAMS_pnr="NUM_FAULTS=16 NUM_PAIRS=1 LOG_DEPTH=8"` |
+| upsets masked or reported | 99% of 2,000 | 100.00%: 390 masked, 1,610 reported, no miss, upset durations Weibull with shape 0.8 and a scale of one clock period | `make campaign` |
+| upsets masked or reported, durations four times longer | | 100.00%: 349 masked, 1,651 reported, no miss, scale of four clock periods, as a sensitivity figure | `make campaign-long` |
+| line and branch coverage of Jackfish-FCU's `rtl/` | 90% each | 100.0% of lines (141 of 141), 100.0% of branches (204 of 204, 1 point excluded), 42 of 42 cover points | `make coverage` |
+| mutants killed or proved equivalent | 30 | 30 of 30: 25 killed by their tests, 4 proved equivalent with eqy, 1 waived with its reason | `make mutants` |
+| proofs | | 23 of 23 of Jackfish-FCU's tasks pass, with any single upset of a log control word proved to leave the log unchanged | `make formal` |
+| clock, default build, slow corner | 480 MHz | worst setup slack +178.5 ps at WC and hold slack +30.8 ps at BC, ideal clock, before placement, with both chains of every line, acknowledge and the reset and every control copy kept | `make synth-fcu` |
+| size, default build | | 140,955 cells, 16,078 flops, 18,426 um2 (synthesized with `-noabc`) | `make synth-fcu` |
+| layout, min build (16 lines, 1 pair, log 8) | every net routed, no DRC, no negative slack at WC and BC | release 1.1's RTL, not yet rerun: every net routed, 0 router DRC violations, worst setup slack +539.1 ps at WC, worst hold slack +29.9 ps at BC (and +61.5 ps at WC), 25,635 cells (without fill), 3,281 um2, 43% utilization | `make pnr-fcu PARAMS_pnr="NUM_FAULTS=16 NUM_PAIRS=1 LOG_DEPTH=8"` |
 | layout, 32 lines, 8 pairs, log 32 | the same | not completed: detailed routing ran out of memory. Best figures: 47,506 cells, no global-route overflow, +185.6 ps worst setup slack at WC after global routing, see `doc/known_issues.rst` | `make pnr-fcu` |
-| reset from X on the netlist | every control output known | every one known in reset and for 64 cycles after it, starting from X, on the routed min build's netlist | `make gl-reset` |
+| reset from X on the netlist | every control output known | every one known in reset and for 64 cycles after it, starting from X, on release 1.1's routed min build's netlist, not yet rerun | `make gl-reset` |
 
 jf_lsc:
 
@@ -157,9 +206,28 @@ jf_lsc:
 | write rate, system always ready | min(1, STORE_DEPTH / (RETIRE_DIST+LAG+3)): 0.667 at min, 1 at default and max | 0.750 at min, 1.000 at default and max | `make test`, `lsc_throughput_writes` |
 | request rate, no same-word hold | one per cycle | 1.000 for read bursts and for alternating reads and writes at default and max. At min, `MAX_READS` 1 bounds reads to one per read latency plus one cycle: 0.333 for read bursts and 0.667 alternating, at latency 2 | `make test`, `lsc_throughput_reads` |
 | restore time, idle bus | D + STATE_WORDS + 3 from FROZEN, D = 1 | 20, 44 and 68 cycles at 16, 40 and 64 words, exact | `make test`, `lsc_restore_time` |
-| mutants killed or proved equivalent | 30 | 30 of 30: 27 killed by their tests, 3 proved equivalent with eqy, none waived | `make mutants` |
-| clock, default build, slow corner | 800 MHz | worst setup slack +180.2 ps at WC and hold slack +15.0 ps at BC, ideal clock, before placement, both compare input registers kept (224 flops each) | `make synth` (`synth-lsc`) |
-| size, default build | | 21,618 cells, 4,336 flops, 3,240 um2 (synthesized with `-noabc`) | `make synth` (`synth-lsc`) |
-| layout, default build | every net routed, no DRC, no negative slack at WC and BC | every net routed, 0 router DRC violations, worst setup slack +48.8 ps at WC and +371.4 ps at BC, worst hold slack +10.6 ps at BC and +6.9 ps at WC, 25,667 cells (without fill), 3,524 um2, 44% utilization | `make pnr` (`pnr-lsc`) |
-| line and branch coverage of jf_lsc's `rtl/` | 90% each | 100.0% of lines (108 of 108), 98.4% of branches (187 of 190, 3 points excluded with reasons), 44 of 44 cover points | `make coverage` |
-| proofs | | 14 of 14 of jf_lsc's tasks pass: store queue order, once-only and check-before-issue, safe state changed only by clean commits, exact restore time and bounded recovery, final states left only by reset, at small sizes | `make formal` |
+| write wait behind reads | a cleared write that loses the port to a read takes the next free edge | every write issued on the first free port edge, or on the next after a read took the first, in an unbroken run of 48 reads at `MAX_READS` 1, 4 and 8 | `make test`, `lsc_write_wait_reads` |
+| upsets masked or reported | 99% of 2,000 | 100.00%: 497 masked, 1,035 reported and recovered by rollback, 468 reported and failed, no miss, durations Weibull with shape 0.8 and a scale of one 800 MHz period. In 5 reported runs a wrong access reached the system before `fatal_o`, see `doc/known_issues.rst` | `make campaign-lsc` |
+| mutants killed or proved equivalent | 30 | 39 of 39 live rows (30 drawn first, 12 for the new logic, 3 gone): 32 killed by their tests, 5 proved equivalent with eqy, 2 waived with their reasons | `make mutants` |
+| clock, default build, slow corner | 800 MHz | worst setup slack +17.5 ps at WC and hold slack +15.0 ps at BC, ideal clock, before placement | `make synth` (`synth-lsc`) |
+| size, default build | | 23,720 cells, 4,671 flops, 3,595 um2 (synthesized with `-noabc`) | `make synth` (`synth-lsc`) |
+| layout, default build | every net routed, no DRC, no negative slack at WC and BC | on jf_lsc before every flop group was checked, not yet rerun: every net routed, 0 router DRC violations, worst setup slack +48.8 ps at WC and +371.4 ps at BC, worst hold slack +10.6 ps at BC and +6.9 ps at WC, 25,667 cells (without fill), 3,524 um2, 44% utilization | `make pnr` (`pnr-lsc`) |
+| line and branch coverage of jf_lsc's `rtl/` | 90% each | 99.3% of lines (138 of 139), 97.7% of branches (214 of 219, 2 points excluded with reasons), 53 of 53 cover points, with the two runs of the listed known failure `lsc_control_flop_fatal` left out | `make coverage` |
+| proofs | | 14 of 14 of jf_lsc's tasks pass: store queue order, once-only and check-before-issue, a passed-over write issued at the next free port edge, safe state changed only by clean commits, exact restore time and bounded recovery, final states left only by reset, at small sizes | `make formal` |
+
+jf_lbist:
+
+| target | required | measured | source |
+| --- | --- | --- | --- |
+| signature | bit-exact with the reference model at every build | bit-exact in every session that reached COMPARE, over `SHIFT_DIV` 2, 7 and 16, `SE_SETTLE` 1, 4 and 15, `CAPTURE_PULSES` 1 to 4, `PATTERNS` 1 and 150, `CHAIN_LEN` 1, 2, 5 and the build's largest (63, 1,023 and 4,095), and several masks | `make test`, `lbist_signature_*`, `lbist_chain_len_max` |
+| test time | the specification's formula, zero deviation | 0 cycles off S + (P+1)LD + P(2S+C) + 2 in every session that reached COMPARE | `make test` |
+| shift and capture timing | one shift pulse every `SHIFT_DIV` cycles, capture pulses on consecutive cycles, no pulse within `SE_SETTLE` cycles of a control change | every CUT pulse and scan enable edge on the specified edge, and no violation of the CUT-interface checker, in every test | `make test` |
+| periodic requests | exactly `PERIOD` cycles apart | 300 cycles apart at `PERIOD` 300, zero deviation | `make test`, `lbist_periodic` |
+| detection of CUT faults | FAIL exactly for the stuck-at faults the model predicts as detected | FAIL for each of them (38 of 40, 35 of 40 and 30 of 32 faults at min, default and max) and PASS for the rest | `make test`, `lbist_detect_cut_faults` |
+| detection of scan path faults | FAIL for every stuck-at fault on a scan-in, scan-out or chain link | 64 of 64, 256 of 256 and 512 of 512 | `make test`, `lbist_detect_scan_paths` |
+| last flop of a chain at `CHAIN_LEN` 1 and 2 | observed | FAIL for a stuck-at fault on it and on a net seen only by it | `make test`, `lbist_lb1_last_flop` |
+| functional transparency | outside a session the CUT clock pulses every cycle and every CUT control is functional | held in every test by the CUT-interface checker | `make test`, `lbist_transparency` |
+| end to end with Jackfish-FCU | a failing session reaches `err_out_n_o`, a passing one raises nothing | `fail_o` and `error_o` pull the pin low 6 FCU cycles after their first synchronizer flop, and a passing session raises nothing | `make test`, `lbist_e2e_*` |
+| mutants killed or proved equivalent | 30 | 30 of 30: 27 killed by their tests, 1 proved equivalent with eqy, 2 waived with their reasons | `make mutants` |
+| line and branch coverage | 90% each | not counted yet | |
+| clock, default build, slow corner | 800 MHz | not measured, jf_lbist has no synthesis configuration yet | |
