@@ -165,6 +165,18 @@ the mutants or reading, and limits of the checks, each with its reason.
        that ``jf_clock_gate`` maps to the platform's clock gate cell, and a
        check that exactly one such cell is in the netlist.
      - Not started. The block's first version lands with its tests.
+   * - jf_lbist changes ``cut_scan_en_o``, ``cut_test_mode_o`` or
+       ``cut_iso_o`` on the edge of the last CUT pulse before a settle (the
+       last functional pulse at the start of a session, the last capture
+       pulse, an abort in TEST and the last pulse in the CUT reset). The CUT
+       takes the old value on that pulse, but these nets are not timed at
+       speed, so the change races the pulse on a net whose hold is not
+       checked. The CUT-interface checker follows the specification's rule
+       and allows it.
+     - The specification reads a change at edge E as a change in a cycle
+       with the clock off after it. Moving each change one edge after the
+       last pulse, and the test-time formula with it, would remove the
+       race. Not done yet.
    * - jf_lbist's CUT control flops (the gate enable, test mode, isolation
        and CUT reset flops, the hand-back phase and count) and the
        sequencer's phase are single flops. One upset can reset, clamp or
