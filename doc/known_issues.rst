@@ -10,17 +10,9 @@ the mutants or reading, and limits of the checks, each with its reason.
 
    * - issue
      - reason
-   * - The min build has not been laid out again since the two-chain reset
-       synchronizer and the control copies were added, so ``make pnr-fcu``,
-       ``make gl-test`` and ``make gl-reset`` have not run on this RTL and
-       the layout figures in the README are release 1.1's. One attempt on an
-       intermediate RTL (the two-chain reset synchronizer only) was killed
-       by the machine running out of memory in detailed routing, at 7.8 GB
-       peak, while test builds ran beside it.
-     - The layout needs the machine to itself, at the start of a session.
-   * - ``make synth-lsc`` and ``make pnr-lsc`` figures of the layout are
-       from jf_lsc before every flop group was checked. The synthesis was
-       rerun on the final RTL (+17.5 ps setup at WC), the layout was not.
+   * - The ``make pnr-lsc`` figures are from jf_lsc before every flop group
+       was checked. The synthesis was rerun on the final RTL (+17.5 ps setup
+       at WC), the layout was not.
      - The layout needs the machine to itself, at the start of a session.
    * - In ``make campaign`` and ``make campaign-long`` 32 reported runs had
        an output differ from the golden run before the internal fault was

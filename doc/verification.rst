@@ -837,10 +837,21 @@ parasitics and fails on an unrouted net, a router violation, a missing
 report, an input without a delay, an unconstrained endpoint, or negative
 setup or hold slack at either corner. Until this release it took the first
 path that the timer returned for each corner and check instead of the worst,
-so the min build's figures given for release 1.1 (+1,215.7 ps setup at WC and
-+57.6 ps hold at BC) were not the worst paths. Rerun on the same routed
-design, the corrected check gives +539.1 ps setup at WC and +29.9 ps hold at
-BC, and still passes.
+so the min build's figures first given for release 1.1 (+1,215.7 ps setup
+at WC and +57.6 ps hold at BC) were not the worst paths. Rerun on the same
+routed design, the corrected check gave +539.1 ps setup at WC and +29.9 ps
+hold at BC.
+
+Release 1.2's min build (16 lines, 1 pair, log depth 8) was laid out from the
+same configuration and constraints, alone on an 8-core machine, in about 30
+minutes. The check passes with every net routed, 0 router violations,
++314.7 ps worst setup slack at WC (+1,095.4 ps at BC) and +27.1 ps worst hold
+slack at BC (+63.4 ps at WC). The layout holds 26,649 cells without fill,
+3,370 um2 at 42% utilization. On its synthesized netlist ``make gl-test``
+measured 6 cycles at each of the four measurements of ``fatal_latency_l0``,
+and ``make gl-reset`` found every control output known. An earlier attempt on
+the two-chain reset synchronizer alone was killed when the machine ran out of
+memory in detailed routing, at 7.8 GB, while test builds ran beside it.
 
 Continuous integration
 ======================

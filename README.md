@@ -16,17 +16,16 @@ core pair, with delayed checking and checkpoint restore, and also takes that
 pair's rollback handshake. jf_lbist is a logic BIST controller for periodic
 at-speed self-test of one core.
 
-Main holds release 1.1 of Jackfish-FCU with the hardening planned for release
-1.2: the reset is released through two synchronizer chains, the log's and the
-APB port's control words keep a second copy, and the specification gives a
-rule for every upset outcome. Release 1.2 is named once its min build has been
-laid out again and `make gl-test` and `make gl-reset` pass on that netlist.
-The layout figures below are release 1.1's. jf_lsc now bounds the wait of a
-cleared write behind reads, checks every control flop group and has an upset
-campaign of its own. jf_lbist is new. It is tested at its own top level on
-three builds and end to end with Jackfish-FCU, and its coverage, proofs,
-synthesis and layout are still to come. Neither companion block is part of
-the release. The open items are in `doc/known_issues.rst`.
+This is release 1.2 of Jackfish-FCU. The reset is released through two
+synchronizer chains, the log's and the APB port's control words keep a second
+copy, the specification gives a rule for every upset outcome, and its min
+build passes `make pnr-fcu`, `make gl-test` and `make gl-reset` again. jf_lsc
+now bounds the wait of a cleared write behind reads, checks the control flop
+groups through which an upset could drop a commit or let an unchecked access
+out, and has an upset campaign of its own. jf_lbist is new. It is tested at
+its own top level on three builds and end to end with Jackfish-FCU, and its
+coverage, proofs, synthesis and layout are still to come. Neither companion
+block is part of the release. The open items are in `doc/known_issues.rst`.
 
 ```
  fault_i ──► jf_input ──► jf_policy ──┬─────────────────► jf_core ──► err_out_n_o
@@ -181,7 +180,7 @@ Jackfish-FCU:
 | target | required | measured | source |
 | --- | --- | --- | --- |
 | fatal fault to pin, filter 0 and 15 | 6 and 21 cycles | 6 and 21 on every build, with every line rising, back-to-back APB and all pairs rolling back | `make test`, `fatal_latency_l0`, `fatal_latency_l15` |
-| fatal fault to pin on the netlist | 6 cycles | 6 at each of the test's four measurements, on the synthesized netlist of release 1.1's routed min build, not yet rerun | `make gl-test` |
+| fatal fault to pin on the netlist | 6 cycles | 6 at each of the test's four measurements, on the synthesized netlist of the routed min build | `make gl-test` |
 | alarm timeout deviation | 0 | 0 at 1 and 0xFFFFFF cycles | `make test`, `timers_min`, `timers_max` |
 | toggle period deviation | 0 | 0 at 2 and 0xFFFFFE cycles, and with settings written around the release | `make test`, `timers_min`, `timers_max`, `err_cfg_write_release` |
 | occurrences logged or counted as overflow | all | all, audited in every test | `make test` |
@@ -192,9 +191,9 @@ Jackfish-FCU:
 | proofs | | 23 of 23 of Jackfish-FCU's tasks pass, with any single upset of a log control word proved to leave the log unchanged | `make formal` |
 | clock, default build, slow corner | 480 MHz | worst setup slack +178.5 ps at WC and hold slack +30.8 ps at BC, ideal clock, before placement, with both chains of every line, acknowledge and the reset and every control copy kept | `make synth-fcu` |
 | size, default build | | 140,955 cells, 16,078 flops, 18,426 um2 (synthesized with `-noabc`) | `make synth-fcu` |
-| layout, min build (16 lines, 1 pair, log 8) | every net routed, no DRC, no negative slack at WC and BC | release 1.1's RTL, not yet rerun: every net routed, 0 router DRC violations, worst setup slack +539.1 ps at WC, worst hold slack +29.9 ps at BC (and +61.5 ps at WC), 25,635 cells (without fill), 3,281 um2, 43% utilization | `make pnr-fcu PARAMS_pnr="NUM_FAULTS=16 NUM_PAIRS=1 LOG_DEPTH=8"` |
+| layout, min build (16 lines, 1 pair, log 8) | every net routed, no DRC, no negative slack at WC and BC | every net routed, 0 router DRC violations, worst setup slack +314.7 ps at WC, worst hold slack +27.1 ps at BC (and +63.4 ps at WC), 26,649 cells (without fill), 3,370 um2, 42% utilization | `make pnr-fcu PARAMS_pnr="NUM_FAULTS=16 NUM_PAIRS=1 LOG_DEPTH=8"` |
 | layout, 32 lines, 8 pairs, log 32 | the same | not completed: detailed routing ran out of memory. Best figures: 47,506 cells, no global-route overflow, +185.6 ps worst setup slack at WC after global routing, see `doc/known_issues.rst` | `make pnr-fcu` |
-| reset from X on the netlist | every control output known | every one known in reset and for 64 cycles after it, starting from X, on release 1.1's routed min build's netlist, not yet rerun | `make gl-reset` |
+| reset from X on the netlist | every control output known | every one known in reset and for 64 cycles after it, starting from X, on the routed min build's netlist | `make gl-reset` |
 
 jf_lsc:
 
