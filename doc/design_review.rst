@@ -316,7 +316,8 @@ upset rules of the specification were written. They were fixed in release 1.2.
        internal reset. ``make synth`` checks that both chains survive.
      - ``rst_chain_upset``, ``rst_short_pulse``, ``rst_release_skew``,
        ``detector_flops``, ``fatal_latency_l0``, ``fatal_latency_l15``,
-       ``reset_values``
+       ``reset_values``, ``make campaign`` and ``make campaign-long`` (no
+       miss), ``make gl-reset``
    * - UPS-1
      - A log FIFO count upset that stays within the depth is reported for
        one cycle, after which entries are silently dropped or stale places
