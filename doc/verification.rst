@@ -858,13 +858,11 @@ Continuous integration
 
 ``.ci/run`` runs ``make ci``, which is lint, elab, test, coverage, formal
 and mutants, for the three blocks. On a clean clone with 8 cores and an empty
-``HOME`` it took 1,252 s, while no other job ran. 558 results passed, none
-failed unexpectedly, and ``lsc_control_flop_fatal`` failed as listed on its
-three builds. Coverage was met for Jackfish-FCU and jf_lsc, 37 of 37 proofs
-passed, and every live mutant row was killed, proved equivalent or waived:
-30 of Jackfish-FCU's, 39 of jf_lsc's and 30 of jf_lbist's. The run was on
-the merged design before the last changes to the documents, the register
-header checks and the test summary line.
+``HOME`` it took 1,222 s, while no other job ran. 558 results passed, none
+failed, and ``lsc_control_flop_fatal`` failed as listed on its three builds.
+Coverage was met for Jackfish-FCU and jf_lsc, 37 of 37 proofs passed, and
+every live mutant row was killed, proved equivalent or waived: 30 of
+Jackfish-FCU's, 39 of jf_lsc's and 30 of jf_lbist's.
 
 Measured results
 ================
