@@ -1,5 +1,9 @@
 #!/usr/bin/env bash
-# usage: [BUILD=dir] [JOBS=n] [BUILD_JOBS=n] [TIMEOUT=s] dv/mutants/run.sh [id ...]
+# usage: [BUILD=dir] [JOBS=n] [BUILD_JOBS=n] [TIMEOUT=s] [KEEP=1] dv/mutants/run.sh [id ...]
+#
+# Each mutant's copy and objects are removed once its result is written, and
+# the unmutated objects at the end, so that a run holds at most one build per
+# job on disk; its logs and result stay. KEEP=1 keeps everything.
 #
 # Every row of the table is a deliberate bug. It is applied to a private copy of
 # the RTL under $BUILD and never to the design itself.
@@ -242,9 +246,16 @@ share_cores() {
   echo $(($(nproc) / running > 1 ? $(nproc) / running : 1))
 }
 
+# drop a finished mutant's copy and objects, keeping its logs and result
+tidy() {
+  [ -n "${KEEP:-}" ] && return
+  rm -rf "$build/$1/obj" "$build/$1/eqy" "$build/$1/rtl" "$build/$1/dv" "$build/$1/gold" "$build/$1/gate"
+}
+
 case "${1:-}" in
   --one)
     one "$2"
+    tidy "$2"
     exit 0
     ;;
   --baseline)
@@ -296,6 +307,8 @@ fi
 
 export BUILD_JOBS=${given_jobs:-$(share_cores ${#ids[@]})}
 printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I {} "$self" --one {}
+
+[ -n "${KEEP:-}" ] || rm -rf "$base"/*/obj "$base"/*/rtl "$base"/*/dv "$snapshot"
 
 passed=0
 failed=0
