@@ -478,7 +478,8 @@ Logic BIST controller
 =====================
 
 The plan of jf_lbist was reviewed before its design started, together with
-the two-chain reset synchronizer that it shares. Test names refer to
+the two-chain reset synchronizer that it shares. LB-6 to LB-8 were found in
+the first version of the block and fixed in the second. Test names refer to
 ``dv/lbist/tests.list`` (run as ``lbist_<name>``). Every jf_lbist test also
 runs the checkers on the CUT interface and the unit checkers of the
 sequencer and the session control.
@@ -553,3 +554,41 @@ sequencer and the session control.
      - ``lb5_reset_states`` (a reset in every session state, with the
        checker that no CUT output is unclamped while the CUT holds scan
        data), ``reset_mid_shift``, ``reset_mid_capture``
+   * - LB-6
+     - ``cut_scan_en_o``, ``cut_test_mode_o`` and ``cut_iso_o`` changed on
+       the edge of the last CUT pulse before a settle (the last functional
+       pulse, the last capture pulse, an abort in TEST and the last pulse of
+       the CUT reset). These nets are not timed at speed, so the change raced
+       the pulse on a path whose hold is not checked.
+     - high
+     - The clock gate stops the CUT clock first, and the three nets change
+       one edge later, on an edge with no pulse, then stay stable for
+       ``SE_SETTLE`` edges. The test time gains one cycle per pattern and
+       one at the start of SETUP, and each settle of the hand-back one cycle.
+     - ``lb2_scan_enable_settle`` at ``SE_SETTLE`` 1 and 15 and
+       ``SHIFT_DIV`` 2, ``setup_first_cycle``, ``lb4_abort_states``,
+       ``lb5_reset_states``, the CUT-interface checker in every test, and
+       the settle property of ``make formal-lbist``
+   * - LB-7
+     - The gate enable, test mode, isolation and CUT reset flops, the
+       hand-back phase and count and the sequencer's phase were single
+       flops. One upset could reset, clamp, stop the clock of or scan a CUT
+       in normal use, and nothing reported it.
+     - high
+     - Three copies of each, and of scan enable, kept apart in synthesis,
+       each reloaded from their vote. The CUT outputs are driven through one
+       majority cell per bit, so a change of one copy cannot glitch
+       ``cut_rst_n_o`` or the clock gate's enable.
+     - ``vote_upsets`` (one copy of every group in every state),
+       ``vote_stuck_copies`` (one copy held at 0 or 1 for a whole session
+       and across a reset), and the checks of ``make synth-lbist`` that
+       every copy survives and every voter bit is one majority cell
+   * - LB-8
+     - A ``CTRL`` write recomputed the parity of ``CTRL`` from the current
+       ``LOCK`` flop, so an upset of ``LOCK`` followed by a ``CTRL`` write
+       was hidden. ``IRQ_ENABLE`` and the APB write flops had no parity.
+     - medium
+     - The parity of ``CTRL`` changes only by the bits a write changes.
+       ``IRQ_ENABLE`` has a parity bit, and the write flops carry two parity
+       bits taken from the bus. Every error is ``CFG_PARITY``.
+     - ``parity_lock_ctrl``, ``parity_irq_enable``, ``parity_apb_write``

@@ -155,9 +155,11 @@ Ports
      - 1
      - held level, to a fatal fault line of Jackfish-FCU
 
-Every output except ``cut_clk_o`` is driven by a flop. The clock
-gate is a latch-based integrated clock gate whose enable is taken while ``clk``
-is low, so ``cut_clk_o`` never has a partial pulse.
+Every output except ``cut_clk_o`` is driven by a flop, or for
+``cut_test_mode_o``, ``cut_scan_en_o``, ``cut_iso_o`` and ``cut_rst_n_o`` by
+the majority of three copies of one (see `Upsets`_). The clock gate is a
+latch-based integrated clock gate whose enable is taken while ``clk`` is low,
+so ``cut_clk_o`` never has a partial pulse.
 
 CUT contract
 ============
@@ -185,17 +187,20 @@ A CUT is served by jf_lbist when it meets these rules:
   running session.
 
 ``cut_scan_en_o``, ``cut_test_mode_o`` and ``cut_iso_o`` are high-fanout nets
-that are not timed at speed. When any of them changes at edge ``E``, the CUT
-clock does not pulse at edges ``E+1`` to ``E+S``. A pulse at ``E`` itself takes
-the old value, as for any flop output. This happens at the start of a session
-(the last functional pulse), after a capture (the last capture pulse), at an
-abort in TEST and where isolation falls after the CUT reset (the last pulse in
-reset).
+that are not timed at speed. Each of them changes only at an edge ``E`` at
+which the CUT clock does not pulse, and the CUT clock then does not pulse at
+edges ``E`` to ``E+S``, so the next pulse comes at ``E+S+1`` at the earliest.
+The clock gate is closed in the cycle before every change, so
+the edge of a change carries no pulse. Where a change follows a pulse
+directly, it comes one edge after that pulse: at the start of a session (the
+last functional pulse), after a capture (the last capture pulse), after an
+abort in SETUP or TEST and where isolation falls after the CUT reset (the
+last pulse in reset).
 
 The scan-in register changes ``D - 1`` cycles before the next shift pulse
 (at least one cycle), so its paths into the CUT are single-cycle paths. A
 chain's last flop changes on a shift pulse ``D`` cycles before the next shift
-pulse samples it, or ``S + 1`` cycles before after a capture, so the scan-out
+pulse samples it, or ``S + 2`` cycles before after a capture, so the scan-out
 paths have at least two cycles. Capture paths are timed at the clock period.
 
 Pattern data
@@ -489,18 +494,20 @@ The port levels of each state are:
      - 1
      - 0
      - 0
-     - off ``S`` cycles, then on ``NR`` cycles
+     - off ``S + 1`` cycles, then on ``NR`` cycles
      - 0
    * - RELEASE
      - 0
      - 0
      - 0
-     - off ``S`` cycles, then every edge
-     - 0 for ``S`` cycles, then 1
+     - off ``S + 1`` cycles, then every edge
+     - 0 for ``S + 1`` cycles, then 1
 
-The exceptions are the hand-back after reset, in IDLE and REQUEST (see
-`Reset`_), and the first cycle of every state, whose levels change on its
-entry edge.
+The CUT clock and ``cut_rst_n_o`` change on the entry edge of a state.
+``cut_iso_o``, ``cut_test_mode_o`` and ``cut_scan_en_o`` change one edge
+later, so in the first cycle of a state they keep the levels of the state
+before. The other exception is the hand-back after reset, in IDLE and REQUEST
+(see `Reset`_).
 
 Start
 -----
@@ -549,15 +556,16 @@ the earliest and the acknowledge needs three more edges, a
 SETUP and TEST
 --------------
 
-At ``E_S`` ``cut_iso_o``, ``cut_test_mode_o`` and ``cut_scan_en_o`` rise and
-the CUT clock stops, so its last functional pulse is at ``E_S``. The PRPG is
-seeded and the MISR cleared at ``E_S + 1``. TEST is entered at ``E_S + S``.
+At ``E_S`` the CUT clock stops, so its last functional pulse is at ``E_S``.
+``cut_iso_o``, ``cut_test_mode_o`` and ``cut_scan_en_o`` rise at ``E_S + 1``,
+and the PRPG is seeded and the MISR cleared at the same edge. TEST is entered
+at ``E_S + S + 1``.
 
 In TEST one pattern is a load, a capture and the unload that overlaps the next
 load. Loads are numbered ``j = 0`` to ``P``: load 0 is the first load, loads 1
 to ``P - 1`` are unloads of pattern ``j`` and loads of pattern ``j + 1``, and
-load ``P`` is the final unload. With ``B = E_S + S`` and ``G = L x D + 2S +
-C``, load ``j`` starts at edge ``B + j x G`` and lasts ``L x D`` cycles.
+load ``P`` is the final unload. With ``B = E_S + S + 1`` and ``G = L x D + 2S +
+C + 1``, load ``j`` starts at edge ``B + j x G`` and lasts ``L x D`` cycles.
 
 .. list-table::
    :header-rows: 1
@@ -570,8 +578,10 @@ C``, load ``j`` starts at edge ``B + j x G`` and lasts ``L x D`` cycles.
      - ``B + jG + LD``
    * - capture pulse ``c`` after load ``j < P`` (c = 1 to C)
      - ``B + jG + LD + S + c``
-   * - scan enable rises, pattern ``j + 1`` captured
+   * - pattern ``j + 1`` captured, ``PATTERN_DONE`` increments
      - ``B + jG + LD + S + C``
+   * - scan enable rises after the capture
+     - ``B + jG + LD + S + C + 1``
    * - PRPG steps after a shift pulse at edge ``p``
      - ``p + 1``
    * - scan-out sample of a shift pulse at edge ``p``
@@ -583,9 +593,11 @@ C``, load ``j`` starts at edge ``B + j x G`` and lasts ``L x D`` cycles.
 
 The shift pulse is the first edge of its ``D``-cycle window, so shift pulses
 of one load are exactly ``D`` edges apart and capture pulses are on
-consecutive edges. ``PATTERN_DONE`` counts the patterns captured in the
-running or last session. It is 0 from ``E_S`` and increments at the edge at
-which scan enable rises after each capture.
+consecutive edges. Scan enable falls after the last shift pulse of a load
+with at least one edge between them, because ``D`` is at least 2. It rises
+one edge after the last capture pulse. ``PATTERN_DONE`` counts the patterns
+captured in the running or last session. It is 0 from ``E_S`` and increments
+at the edge of the last capture pulse of each pattern.
 
 COMPARE and outcome
 -------------------
@@ -595,26 +607,41 @@ the outcome is recorded, ``fail_o`` rises on FAIL and RESET is entered.
 
 The test time from the start of SETUP to the outcome is::
 
-    T_end + 2 - E_S = S + (P + 1) x L x D + P x (2S + C) + 2
+    T_end + 2 - E_S = S + (P + 1) x L x D + P x (2S + C) + P + 3
 
-The only fixed cycles are the two of COMPARE. The session's length from the
-rise of ``test_req_o`` adds the handshake, ``E_S`` minus that edge.
+The fixed cycles are ``P + 3``. One per pattern comes from scan enable rising
+one edge after the last capture pulse, one from the controls rising one edge
+after the last functional pulse at the start of SETUP, and two are the cycles
+of COMPARE. The session's length from the rise of ``test_req_o`` adds the
+handshake, ``E_S`` minus that edge.
 
 RESET and RELEASE
 -----------------
 
-RESET is entered at ``R`` (``T_end + 2``, or an abort edge). At ``R``
-``cut_test_mode_o`` and ``cut_scan_en_o`` fall and ``cut_rst_n_o`` falls. The
-CUT clock is off in cycles ``R`` to ``R + S - 1`` and on in cycles ``R + S`` to
-``R + S + NR - 1``, so the CUT gets ``NR`` pulses in reset, at edges ``R + S +
-1`` to ``R + S + NR``.
+RESET is entered at ``R`` (``T_end + 2``, or an abort edge). The CUT clock
+stops and ``cut_rst_n_o`` falls at ``R``, and ``cut_test_mode_o`` and
+``cut_scan_en_o`` fall at ``R + 1``. The CUT clock is off in cycles ``R`` to
+``R + S`` and on in cycles ``R + S + 1`` to ``R + S + NR``, so the CUT gets
+``NR`` pulses in reset, at edges ``R + S + 2`` to ``R + S + NR + 1``.
 
-RELEASE is entered at ``R + S + NR``. ``cut_iso_o`` and ``test_req_o`` fall
-there and the CUT clock is off for ``S`` cycles. At ``R + 2S + NR``
-``cut_rst_n_o`` rises and the clock runs again, pulsing at every edge from ``R
-+ 2S + NR + 1``. IDLE is entered at the first edge ``E > R + 2S + NR`` at which
-the acknowledge is seen low. Isolation therefore always falls while the CUT is
-still in reset.
+RELEASE is entered at ``R + S + NR + 1``, and ``test_req_o`` falls and the CUT
+clock stops there. ``cut_iso_o`` falls at ``R + S + NR + 2``. At ``R + 2S + NR
++ 2`` ``cut_rst_n_o`` rises and the clock runs again, pulsing at every edge
+from ``R + 2S + NR + 3``. IDLE is entered at the first edge ``E > R + 2S + NR +
+2`` at which the acknowledge is seen low. Isolation therefore always falls
+while the CUT is still in reset.
+
+A session that has no state fault is bounded for a system that lowers
+``test_ack_i`` in time for both synchronizer chains to sample it low no later
+than edge ``F + A``, where ``F`` is the edge at which ``test_req_o`` falls.
+With REQUEST entered at ``Q``, ``T`` as in `Handshake`_ and ``TT`` the test
+time above, IDLE is entered no later than edge::
+
+    Q + T + TT + max(2S + NR + 3, S + NR + A + 4)
+
+A timeout, or an abort in REQUEST, ends the session by ``Q + T``. Any other
+abort only shortens it. A state fault in RESET or RELEASE starts the
+hand-back again.
 
 Reset
 =====
@@ -641,11 +668,12 @@ reset takes effect as test mode falls, so that pulse finds the CUT already in
 reset.
 
 After reset the state is IDLE and the CUT is handed back as at the end of a
-session, with a settle of 15 cycles whatever ``SE_SETTLE`` holds:
-``cut_iso_o`` falls at edge 16, the clock is off in cycles 16 to 30, and
-``cut_rst_n_o`` rises and the clock runs from edge 31 on. ``test_req_o``
-rises no earlier than edge 32, so a session started before waits in REQUEST.
-APB transfers are taken from edge 0.
+session, with a settle of 15 cycles whatever ``SE_SETTLE`` holds. The CUT
+clock pulses at every edge up to edge 16 and is off in cycles 16 to 31.
+``cut_iso_o`` falls at edge 17, ``cut_rst_n_o`` rises at edge 32 and the
+clock pulses at every edge from 33. ``test_req_o`` rises no earlier than edge
+33, so a session started before waits in REQUEST. APB transfers are taken
+from edge 0.
 
 A reset of jf_lbist alone in mid-session lowers ``test_req_o`` at once. The
 system sees the request fall, and a new session waits in REQUEST until the
@@ -720,7 +748,8 @@ Abort
 
 An abort is seen in cycle ``t`` when a ``CTRL`` write with ``ABORT`` set
 completes at ``t + 1``, when the acknowledge is seen low at ``t + 1`` in SETUP,
-TEST or COMPARE, or when an internal fault is seen in cycle ``t``. It acts at edge ``t + 1`` by the state at ``[t]``:
+TEST or COMPARE, or when an internal fault is seen in cycle ``t``. It acts at
+edge ``t + 1`` by the state at ``[t]``:
 
 .. list-table::
    :header-rows: 1
@@ -732,13 +761,17 @@ TEST or COMPARE, or when an internal fault is seen in cycle ``t``. It acts at ed
    * - REQUEST
      - IDLE, ``test_req_o`` falls, outcome ABORTED, the CUT is never touched
    * - SETUP, TEST
-     - RESET, outcome ABORTED. The CUT clock is off from cycle ``t + 1``.
+     - RESET, outcome ABORTED. The CUT clock is off from cycle ``t + 1``, and
+       ``cut_test_mode_o`` and ``cut_scan_en_o`` fall at ``t + 2``.
    * - COMPARE
      - the outcome recorded at ``T_end + 2`` is ABORTED, nothing else changes
    * - RESET, RELEASE
      - none, the outcome already recorded stays
 
 An abort in REQUEST wins over the acknowledge seen high in the same cycle.
+An abort in the first cycle of SETUP, ``t = E_S``, still raises
+``cut_iso_o`` and ``cut_test_mode_o`` at ``t + 1``. Test mode falls again at
+``t + 2`` and scan enable stays low, with the CUT clock off throughout.
 
 Internal faults
 ---------------
@@ -751,7 +784,8 @@ Internal faults
      - seen in cycle ``t`` when
    * - configuration parity
      - 0 ``CFG_PARITY``
-     - a configuration register and its parity disagree at ``[t-1]``
+     - a configuration register, ``IRQ_ENABLE`` or the APB write flops
+       disagree with their parity at ``[t-1]``
    * - state parity
      - 1 ``STATE_PARITY``
      - the state and its parity disagree, or the state code is 7, at ``[t]``
@@ -768,7 +802,12 @@ An internal fault raises ``error_o`` at ``t + 1``, sets its ``INTFAULT`` bit at
 ``t + 2`` and aborts the session as in `Abort`_. A state fault leaves the state
 at ``t + 1`` for RESET when ``cut_iso_o[t]`` is high and for IDLE otherwise,
 ``test_req_o`` falls in the second case, and the outcome becomes ABORTED.
-A start in the same cycle as a state fault is dropped and not counted.
+``cut_iso_o``, ``cut_test_mode_o`` and ``cut_scan_en_o`` keep their levels at
+``t + 1``, because the state they follow cannot be trusted, and follow the new
+state from ``t + 2``. A state fault in the first cycle of SETUP finds
+``cut_iso_o`` still low, so the CUT misses the pulse at ``t + 1`` only and is
+handed back with no reset. A start in the same cycle as a state fault is
+dropped and not counted.
 
 Registers
 =========
@@ -913,7 +952,32 @@ Register map
 The configuration registers are ``CTRL.PERIODIC``, ``SHIFT_CFG``,
 ``CHAIN_LEN``, ``PATTERNS``, ``SEED``, ``SIGNATURE``, ``CHAIN_MASK``,
 ``PERIOD`` and ``QUIESCE_TIMEOUT``. Each has a parity bit, checked every
-cycle. Below 64 chains a write to a ``_HI`` word gets ``pslverr`` like an
+cycle, and so has ``IRQ_ENABLE``. A write gives a word the parity of the
+written value, so it replaces an earlier upset together with the word.
+``CTRL`` is the exception because ``LOCK`` is only ever set. A ``CTRL`` write
+changes the parity of ``CTRL`` by the bits it changes, so an upset of
+``PERIODIC``, ``LOCK`` or their parity bit stays a configuration parity fault
+in every cycle until reset.
+
+The APB write flops (write enable, word select and data, held from the setup
+edge to the write, and the ``START`` and ``ABORT`` pulses) carry two parity
+bits taken from the bus. An upset of one of them in cycle ``u`` is a
+configuration parity fault seen in cycle ``u + 1``. The write enable, the
+pulses and their parity bit are loaded on every edge, so their fault is seen
+in that one cycle. The word select, the data and their parity bit hold until
+the setup edge ``S`` of the next write, so their fault is seen in every cycle
+from ``u + 1`` to ``S``. When that next
+write is a write of 1 to ``EVENT.ERROR``, ``error_o`` is set again on the edge
+it is cleared and stays set. When the upset
+hits the data between the setup edge and the write at ``W``, the wrong value
+is written with a parity that agrees with it and the fault is seen in cycle
+``W``, so software rewrites the configuration after a ``CFG_PARITY`` fault.
+A ``START`` or ``ABORT`` pulse made by an upset in cycle ``u`` acts as a
+command seen in cycle ``u``. An upset ``START`` in IDLE therefore enters
+REQUEST at ``u + 1``, and the fault aborts it at ``u + 2`` before
+``test_req_o`` rises.
+
+Below 64 chains a write to a ``_HI`` word gets ``pslverr`` like an
 unmapped address, and a read returns 0 without error. ``CHAIN_MASK`` bits at
 or above ``NUM_CHAINS`` read 0. ``STATUS.BUSY`` is the busy term of `APB
 transfers`_.
@@ -992,34 +1056,114 @@ enabled.
 Upsets
 ======
 
-The configuration registers and the session state carry parity, and an upset
-in them is reported as an internal fault. An upset in the PRPG, the MISR, the
-sequencer's counters or the scan registers changes the signature, so the
-session reports FAIL. That is a safe false failure, counted like any other.
-An upset that stops the sequencer ends TEST at the next edge, and the
-incomplete signature almost surely fails the compare.
+The configuration registers, ``IRQ_ENABLE``, the APB write flops and the
+session state carry parity, and an upset in them is reported as an internal
+fault.
+
+The flops that control the CUT are kept as three voted copies each: the gate
+enable, test mode, isolation and CUT reset flops and the hand-back phase and
+count of the session control, and the phase and scan enable of the sequencer.
+At every edge each copy is loaded with the next value computed from the vote
+of the three, so an upset of one copy is outvoted while it lasts and is
+overwritten at the next edge. One copy forced to any value for any number of
+cycles changes nothing at the ports while the other two are free.
+
+``cut_test_mode_o``, ``cut_scan_en_o``, ``cut_iso_o`` and ``cut_rst_n_o`` are
+each driven by the vote of their copies through one majority cell. The cell
+holds its output while two inputs agree, so a change of the third copy cannot
+glitch the output. This matters most for ``cut_rst_n_o``, which is an
+asynchronous reset of the CUT. The vote of the gate enable copies passes the
+same kind of cell before the clock gate's latch, so ``cut_clk_o`` neither
+loses nor gains a pulse. A disagreement between copies is not reported, and
+two copies upset together are outside this rule.
+
+An upset in the PRPG, the MISR, the sequencer's counters or the scan registers
+changes the signature, so the session reports FAIL. That is a safe false
+failure, counted like any other. The sequencer's clock enable is a single
+flop ORed with the voted gate enable, so its upset adds or removes a CUT pulse
+only while the gate is off, which is during SETUP, TEST and COMPARE and the
+settles of the hand-back, and never while the CUT runs functionally.
+``test_req_o`` is a single flop. An upset of it lasts one cycle and is not
+reported, and the system can take it for a request.
 
 Test access
 ===========
 
-Tests may force or deposit these flops, named relative to jf_lbist:
+Tests may force or deposit these flops, named relative to jf_lbist. The last
+column gives the outcome of an upset of one flop of the row.
 
 .. list-table::
    :header-rows: 1
 
    * - flops
      - meaning
+     - upset of one flop
    * - ``u_ctrl.state_q``, ``u_ctrl.state_parity_q``
      - session state and its parity
+     - state fault
    * - ``u_ctrl.u_ack_sync``
      - jf_ack_sync of ``test_ack_i``
+     - an acknowledge edge seen late, or ``ACK_SYNC``
    * - ``u_reset_sync``
      - the reset synchronizer
-   * - ``u_regs.seed_q``, ``u_regs.period_q`` and the other ``*_q`` words
-     - configuration registers
-   * - ``u_regs.parity_q[8:0]``
+     - ``RESET_SYNC``, no reset
+   * - ``u_regs.seed_q``, ``u_regs.period_q`` and the other ``*_q`` words,
+       ``u_regs.irq_enable_q``
+     - configuration registers and ``IRQ_ENABLE``
+     - ``CFG_PARITY``
+   * - ``u_regs.parity_q[9:0]``
      - even parity of ``CTRL`` (``PERIODIC`` and ``LOCK``), ``SHIFT_CFG``,
        ``CHAIN_LEN``, ``PATTERNS``, ``SEED``, ``SIGNATURE_LO``,
-       ``CHAIN_MASK_LO``, ``PERIOD`` and ``QUIESCE_TIMEOUT``, bit 0 first
+       ``CHAIN_MASK_LO``, ``PERIOD``, ``QUIESCE_TIMEOUT`` and
+       ``IRQ_ENABLE``, bit 0 first
+     - ``CFG_PARITY``
    * - ``u_regs.g_hi``
      - the ``_HI`` words and their parity bits, at 64 chains only
+     - ``CFG_PARITY``
+   * - ``u_regs.wr_q``, ``u_regs.wr_word_q``, ``u_regs.wr_data_q``,
+       ``u_regs.wr_parity_q``
+     - APB write enable, word select and data, and the even parity of word
+       select and data
+     - ``CFG_PARITY``
+   * - ``u_regs.start_cmd_q``, ``u_regs.abort_cmd_q``,
+       ``u_regs.cmd_parity_q``
+     - ``START`` and ``ABORT`` pulses, and the even parity of these two and
+       the write enable
+     - ``CFG_PARITY``, and the pulse acts
+   * - ``u_seq.clk_en_q``
+     - the sequencer's clock enable, 1 bit, loaded on every edge
+     - a CUT pulse added or removed at the next edge, only while the gate
+       enable of the control is off. In TEST the signature changes, so
+       FAIL, except after the last shift pulse of the final unload. In
+       SETUP, COMPARE and the hand-back the outcome is unchanged.
+   * - ``u_ctrl.u_gate``
+     - gate enable of the control, reset value 1
+     - none
+   * - ``u_ctrl.u_test_mode``
+     - ``cut_test_mode_o``, reset value 0
+     - none
+   * - ``u_ctrl.u_iso``
+     - ``cut_iso_o``, reset value 1
+     - none
+   * - ``u_ctrl.u_cut_rst_n``
+     - ``cut_rst_n_o``, reset value 0
+     - none
+   * - ``u_ctrl.u_hb``
+     - hand-back phase, 2 bits, OFF 0, SETTLE 1, HOLD 2, UNCLAMP 3, reset
+       value HOLD
+     - none
+   * - ``u_ctrl.u_hb_count``
+     - hand-back count, 5 bits, reset value 16
+     - none
+   * - ``u_seq.u_phase``
+     - sequencer phase, 3 bits, reset value 0
+     - none
+   * - ``u_seq.u_scan_en``
+     - ``cut_scan_en_o``, reset value 0
+     - none
+
+Each voted group has three copies, ``u_copy_a``, ``u_copy_b`` and
+``u_copy_c``, whose flops are ``value_q``. A copy holds its value XOR the
+group's reset value, so the copies of the gate enable and of isolation hold
+the inverted level. An upset of one copy, or a force of one copy for any
+number of cycles, leaves every port unchanged.

@@ -983,12 +983,16 @@ Units
    * - session control
      - ``jf_lbist_ctrl``
      - state register and its parity, ``jf_ack_sync`` of ``test_ack_i``,
-       request timer, period timer, hand-back phase and count, CUT control
-       flops, outcome, fault levels, internal faults
+       request timer, period timer, voted hand-back phase and count, voted
+       CUT control flops, outcome, fault levels, internal faults
    * - sequencer
      - ``jf_lbist_seq``
-     - phase register, window and settle count, pulse count of the load,
-       pattern count, output flops
+     - voted phase register and scan enable, window and settle count, pulse
+       count of the load, pattern count, output flops
+   * - voted register
+     - ``jf_lbist_tmr``
+     - three copies in ``jf_copy_reg`` instances and a ``jf_lbist_vote``
+       voter, each kept as its own instance
    * - pattern generator
      - ``jf_lbist_prpg``
      - 32-bit LFSR, phase shifter, scan-in register
@@ -1004,8 +1008,8 @@ Units
      - latch-based gate of ``cut_clk_o``, mapped to the platform's
        integrated clock gate in synthesis
 
-``jf_lbist`` shares ``jf_sync``, ``jf_ack_sync`` and ``jf_reset_sync`` with
-the other blocks. It has no RAM. Widths, state and phase codes, outcomes,
+``jf_lbist`` shares ``jf_sync``, ``jf_ack_sync``, ``jf_reset_sync`` and
+``jf_copy_reg`` with the other blocks. It has no RAM. Widths, state and phase codes, outcomes,
 internal faults and events are localparams in ``rtl/include/jf_lbist_defs.vh``,
 register offsets and fields in ``rtl/include/jf_lbist_regmap.vh``, and the
 phase shifter's table is generated into ``rtl/include/jf_lbist_phase.vh``.
@@ -1015,11 +1019,16 @@ Session control
 
 The next state is computed from the registered state, the held acknowledge,
 the command pulses of the register file, the period timer and the sequencer's
-done flag. Every CUT control output (``cut_iso_o``, ``cut_test_mode_o``,
-``cut_rst_n_o``, ``test_req_o`` and the gate enable flop) is a flop loaded from
-the next state, so each changes on the edge the state changes and never
-glitches. The sequencer's start and stop are decoded from the next state in
-the cycle before, so the sequencer's own flops turn on SETUP's entry edge.
+done flag. The gate enable and ``cut_rst_n_o`` are loaded from the next state
+and change on the edge the state changes. ``cut_test_mode_o`` and
+``cut_iso_o`` are loaded from the registered state and change one edge later,
+on an edge at which the clock gate has already stopped the CUT clock. On a
+state fault they keep their value for that edge, because the registered state
+they decode is the one that failed. ``test_req_o`` is a single flop loaded
+from the next state. The sequencer's start and stop are decoded from the next
+state in the cycle before, so the sequencer's own flops turn on SETUP's entry
+edge. The SETUP count is loaded with ``SE_SETTLE``, so SETUP lasts one cycle
+longer than the settle that follows the rise of the controls.
 
 The hand-back is a small phase register beside the state, with a 5-bit count:
 
@@ -1035,7 +1044,7 @@ The hand-back is a small phase register beside the state, with a 5-bit count:
      - off
      - 1
      - 0
-     - ``SE_SETTLE``
+     - ``SE_SETTLE + 1``
    * - HOLD
      - on
      - 1
@@ -1043,9 +1052,9 @@ The hand-back is a small phase register beside the state, with a 5-bit count:
      - 16
    * - UNCLAMP
      - off
+     - 0 from its second cycle
      - 0
-     - 0
-     - ``SE_SETTLE``, or 15 after reset
+     - ``SE_SETTLE + 1``, or 16 after reset
    * - OFF
      - on outside SETUP to COMPARE
      - by state
@@ -1053,11 +1062,13 @@ The hand-back is a small phase register beside the state, with a 5-bit count:
      -
 
 RESET starts the phase at SETTLE, and the end of HOLD moves RESET to RELEASE.
-The phase resets to HOLD with a count of 16, which gives the outputs the
-levels that reset requires, and then runs to OFF while the state is IDLE.
+Each settle has one cycle more than ``SE_SETTLE``, because test mode falls
+one edge after SETTLE starts and isolation one edge after UNCLAMP starts. The
+phase resets to HOLD with a count of 16, which gives the outputs the levels
+that reset requires, and then runs to OFF while the state is IDLE.
 REQUEST raises ``test_req_o`` only in phase OFF. The CUT clock enable is the
-OR of the control's gate flop and the sequencer's pulse flop, and the clock
-gate's latch takes it while ``clk`` is low.
+OR of the vote of the control's gate copies and the sequencer's pulse flop,
+and the clock gate's latch takes it while ``clk`` is low.
 
 The request timer counts up from 1 on REQUEST's entry edge and is compared
 with the live ``QUIESCE_TIMEOUT``, so a write that lands on the entry edge
@@ -1080,9 +1091,9 @@ Sequencer
      - CUT clock enable
      - scan enable
    * - SETUP
-     - ``SE_SETTLE``
+     - ``SE_SETTLE + 1``
      - 0
-     - 1
+     - 1 from its second cycle
    * - SHIFT
      - ``CHAIN_LEN`` windows of ``SHIFT_DIV`` cycles
      - first cycle of each window
@@ -1096,9 +1107,9 @@ Sequencer
      - every cycle
      - 0
    * - SETTLE_SHIFT
-     - ``SE_SETTLE``
+     - ``SE_SETTLE + 1``
      - 0
-     - 1
+     - 1 from its second cycle
    * - DONE
      - until stop
      - 0
@@ -1108,8 +1119,11 @@ A 5-bit count runs down through each window, settle and capture. The load's
 remaining pulses and the pattern count are separate counters. Whether the
 current load is the final unload is registered from the pattern count a cycle
 after the count changes, which is at least a settle before the load ends.
-Scan enable is a flop loaded from the next phase and drives
-``cut_scan_en_o`` directly.
+Scan enable is loaded from the registered phase, so it rises one edge after
+SETUP or SETTLE_SHIFT is entered, which is one edge after the last CUT pulse.
+It falls on the edge SETTLE_CAPTURE is entered, which has no pulse because
+``SHIFT_DIV`` is at least 2. A stop keeps it for one edge, so it falls
+together with test mode. It drives ``cut_scan_en_o`` through its voter.
 
 The scan pipeline of one shift pulse, with ``w`` the first cycle of its
 window:
@@ -1159,9 +1173,15 @@ Register file and clock gate
 judged in the cycle before its setup edge and takes effect one edge after it,
 and a read has one wait state. Configuration writes are refused while the
 control's busy term is high, which includes the cycle in which a start is
-accepted. Every configuration word carries an even parity bit written with
-it, and the registered result of the check goes to the control as an internal
-fault.
+accepted. Every configuration word and ``IRQ_ENABLE`` carries an even parity
+bit written with it, and the registered result of the check goes to the
+control as an internal fault. The parity of ``CTRL`` is instead updated by the
+bits a write changes, because ``LOCK`` is only ever set and a recomputed
+parity would hide an earlier upset of it. The write flops are covered by two
+parity bits: one over the word select and data, taken from ``paddr`` and
+``pwdata`` at the setup edge, and one over the write enable and the
+``START`` and ``ABORT`` pulses. Both are checked every cycle in the same
+registered check.
 
 ``jf_clock_gate`` is a latch open while ``clk`` is low followed by an AND with
 ``clk``, which simulation, lint and the elaboration check see. The elaboration
@@ -1180,37 +1200,115 @@ The compares of the period timer, of the final load and of the MISR with
 ``SIGNATURE`` are registered a cycle ahead or behind, which costs the second
 cycle of COMPARE and nothing else. Two compares stay in the next-state logic:
 the 24-bit request timer against ``QUIESCE_TIMEOUT`` and the zero test of the
-load's pulse count (up to 12 bits). Synthesis has not yet been run on
-jf_lbist, so these paths are not backed by a timing report.
+load's pulse count (up to 12 bits). Each voted register adds one majority
+gate in front of the next-state logic that reads it. The parity of the APB
+write flops is a 37-input XOR tree behind ``pwdata``, ``paddr`` and the
+write decode. At the default build ``make synth-lbist`` reports a worst
+setup slack of 379.1 ps at the slow corner and a worst hold slack of 23.8 ps
+at the fast corner with an ideal clock, so no path needed a change and none
+costs a cycle. Its report also checks that every copy survives as its own
+flops and that every voter bit is one majority cell, which is a
+``MAJx2_ASAP7_75t_R`` in that netlist.
 
 Protection
 ----------
 
+Every flop group of ``jf_lbist`` is in one of five classes. A checked group
+carries parity or a second chain, and an error is an internal fault. A voted
+group has three copies, each reloaded from the vote, so an upset of one copy
+is corrected at the next edge and reaches no port. A signature group changes
+the signature when upset, so the session reports FAIL, a safe false failure.
+A masked group is rewritten before it is read. Groups marked open have none of
+these and are listed as known issues.
+
+The voted groups sit in ``jf_lbist_tmr``. Its copies are ``jf_copy_reg``
+instances and its voter a ``jf_lbist_vote`` instance, each with
+``keep_hierarchy``, because synthesis merges flops that load the same value.
+A copy holds its value XOR the group's reset value, since ``jf_copy_reg``
+resets to zero. Every output voter is a separate instance of three inputs per
+bit, so it maps to one majority cell. While two inputs of such a cell agree,
+one conducting path holds the output, so a change of the third input cannot
+glitch ``cut_rst_n_o``, the other CUT controls or the clock gate's enable. The
+gate enable is the vote ORed with the sequencer's clock enable, and the clock
+gate's latch takes it while ``clk`` is low.
+
 .. list-table::
    :header-rows: 1
 
-   * - state
-     - protection
-     - effect of an upset
-   * - session state
-     - parity, checked every cycle
-     - internal fault, the session is aborted
-   * - configuration
-     - one parity bit per register, checked every cycle
-     - internal fault, the session is aborted
-   * - ``test_ack_i`` synchronizer
-     - two chains and held copies
-     - internal fault when they differ, an edge is only ever late
-   * - reset synchronizer
-     - two chains
-     - internal fault when they differ, no reset from one chain
-   * - PRPG, MISR, scan registers, sequencer counts
-     - none
-     - a different signature, so FAIL, which is safe
-   * - sequencer phase
-     - none
-     - a phase that is not running reads as done, so TEST ends and the
-       incomplete signature fails the compare
-   * - hand-back phase and CUT control flops
-     - none
-     - a CUT clamped, reset or clocked for longer or shorter than specified
+   * - unit
+     - flops
+     - class and check
+     - an upset is
+   * - ``jf_lbist_ctrl``
+     - session state
+     - checked, parity every cycle
+     - a state fault, the session is aborted
+   * - ``jf_lbist_ctrl``
+     - ``jf_ack_sync`` of ``test_ack_i``
+     - checked, two chains and held copies
+     - ``ACK_SYNC`` when they differ, an edge is only ever late
+   * - ``jf_lbist``
+     - reset synchronizer
+     - checked, two chains
+     - ``RESET_SYNC`` when they differ, no reset from one chain
+   * - ``jf_lbist_ctrl``
+     - gate enable, test mode, isolation and CUT reset flops, hand-back
+       phase and count
+     - voted
+     - corrected at the next edge, no change at any port
+   * - ``jf_lbist_seq``
+     - phase and scan enable
+     - voted
+     - corrected at the next edge, no change at any port
+   * - ``jf_lbist_regs``
+     - configuration words and ``IRQ_ENABLE``
+     - checked, one parity bit each, every cycle
+     - ``CFG_PARITY``. ``CTRL`` keeps the error until reset.
+   * - ``jf_lbist_regs``
+     - APB write enable, word select, data, ``START`` and ``ABORT`` pulses
+     - checked, two parity bits from the bus, every cycle
+     - ``CFG_PARITY``, a wrong value written when it hits the data before
+       its write
+   * - ``jf_lbist_seq``
+     - window, load and pattern counts, final-load flag, unload flag, step,
+       sample and compaction enables
+     - signature
+     - FAIL
+   * - ``jf_lbist_seq``
+     - clock enable
+     - signature in a session, masked otherwise
+     - FAIL in TEST. Outside a session the voted gate enable is on, or the
+       CUT is held in reset or clamped in a settle.
+   * - ``jf_lbist_prpg``, ``jf_lbist_misr``
+     - PRPG, scan-in and scan-out registers, MISR
+     - signature
+     - FAIL
+   * - ``jf_lbist_ctrl``
+     - seed and clear pulse, SETUP and COMPARE count, abort flag of COMPARE
+     - signature or masked
+     - FAIL or ABORTED, or an outcome up to 15 cycles early or late, in a
+       session, nothing outside one
+   * - ``jf_lbist_ctrl``
+     - request timer
+     - open
+     - a timeout earlier or later than ``QUIESCE_TIMEOUT``
+   * - ``jf_lbist_ctrl``
+     - period timer
+     - open
+     - a periodic start earlier, later or added
+   * - ``jf_lbist_ctrl``
+     - ``test_req_o`` flop
+     - open
+     - a request of one cycle to the system
+   * - ``jf_lbist_ctrl``
+     - fault levels, outcome, event and counter pulses
+     - open
+     - a fault level set or cleared, a wrong status or count
+   * - ``jf_lbist_misr``
+     - registered compare
+     - open
+     - in the cycle COMPARE reads it, PASS for a failing signature
+   * - ``jf_lbist_regs``
+     - APB read path, counters, events, ``INTFAULT``, interrupt flop
+     - open
+     - one wrong read or response, a wrong count, event or interrupt

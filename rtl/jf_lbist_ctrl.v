@@ -88,15 +88,9 @@ module jf_lbist_ctrl (
   reg                     aborted_q;
   reg  [LB_TIMEOUT_W-1:0] elapsed_q;
   reg                     req_q;
-  reg  [     LB_HB_W-1:0] hb_q;
-  reg  [  HB_COUNT_W-1:0] hb_count_q;
   reg                     timer_on_q;
   reg  [ LB_PERIOD_W-1:0] remaining_q;
   reg                     at_one_q;
-  reg                     gate_q;
-  reg                     test_mode_q;
-  reg                     iso_q;
-  reg                     cut_rst_n_q;
   reg                     load_q;
   reg  [LB_OUTCOME_W-1:0] outcome_q;
   reg                     fail_q;
@@ -114,6 +108,18 @@ module jf_lbist_ctrl (
   reg  [     LB_HB_W-1:0] hb_d;
   reg  [  HB_COUNT_W-1:0] hb_count_d;
 
+  // voted CUT control
+  wire [     LB_HB_W-1:0] hb_q;
+  wire [  HB_COUNT_W-1:0] hb_count_q;
+  wire                    gate_q;
+  wire                    test_mode_q;
+  wire                    iso_q;
+  wire                    cut_rst_n_q;
+  wire                    gate_d;
+  wire                    test_mode_d;
+  wire                    iso_d;
+  wire                    cut_rst_n_d;
+
   wire                    ack_level;
   wire                    ack_error;
   wire                    state_fault;
@@ -130,8 +136,8 @@ module jf_lbist_ctrl (
   wire                    ack_taken;
   wire                    settle_done;
   wire                    hb_end;
-  wire [  HB_COUNT_W-1:0] settle_last;
-  wire [  HB_COUNT_W-1:0] release_last;
+  wire [  HB_COUNT_W-1:0] settle_count;
+  wire [  HB_COUNT_W-1:0] release_count;
 
   // acknowledge, two chains and held copies
   jf_ack_sync #(
@@ -210,7 +216,7 @@ module jf_lbist_ctrl (
           outcome_set = 1'b1;
         end else if (ack_taken) begin
           state_d = LB_ST_SETUP;
-          count_d = se_settle_i - 1'b1;
+          count_d = se_settle_i;
         end else if (timeout_hit) begin
           state_d     = LB_ST_IDLE;
           outcome_d   = LB_OUT_TIMEOUT;
@@ -282,9 +288,10 @@ module jf_lbist_ctrl (
 
   assign in_session_d = (state_d == LB_ST_SETUP) | (state_d == LB_ST_TEST) | (state_d == LB_ST_COMPARE);
 
-  // hand-back of the CUT
-  assign settle_last = {1'b0, se_settle_i} - 1'b1;
-  assign release_last = (state_q == LB_ST_RESET) ? settle_last : LB_BOOT_SETTLE - 1'b1;
+  // Hand-back of the CUT. Each settle is one cycle longer than SE_SETTLE,
+  // because isolation and test mode change one edge after the clock stops.
+  assign settle_count = {1'b0, se_settle_i};
+  assign release_count = (state_q == LB_ST_RESET) ? settle_count : LB_BOOT_SETTLE;
 
   always @(*) begin
     hb_d       = hb_q;
@@ -301,7 +308,7 @@ module jf_lbist_ctrl (
       LB_HB_HOLD: begin
         if (hb_end) begin
           hb_d       = LB_HB_UNCLAMP;
-          hb_count_d = release_last;
+          hb_count_d = release_count;
         end
       end
 
@@ -318,7 +325,7 @@ module jf_lbist_ctrl (
 
     if ((state_d == LB_ST_RESET) && ((state_q != LB_ST_RESET) || state_fault)) begin
       hb_d       = LB_HB_SETTLE;
-      hb_count_d = settle_last;
+      hb_count_d = settle_count;
     end
   end
 
@@ -345,24 +352,83 @@ module jf_lbist_ctrl (
     end
   end
 
+  // The gate follows the next state, so the clock stops on the entry edge.
+  // Test mode and isolation follow the registered state one edge later, so
+  // they never change on an edge with a CUT pulse. A state fault cannot
+  // trust the state, so both keep their level for that edge.
+  assign gate_d = ~in_session_d & ((hb_d == LB_HB_OFF) | (hb_d == LB_HB_HOLD));
+  assign test_mode_d = state_fault ? test_mode_q : in_session;
+  assign iso_d = state_fault ? iso_q : (in_session | (state_q == LB_ST_RESET) | (hb_q == LB_HB_SETTLE) |
+      (hb_q == LB_HB_HOLD));
+  assign cut_rst_n_d = (hb_d == LB_HB_OFF);
+
   // Reset leaves the CUT clamped and in reset with its clock running, and the
-  // hand-back then runs as at the end of a session.
+  // hand-back then runs as at the end of a session. Every CUT control flop
+  // is three voted copies, each loaded from the vote.
+  jf_lbist_tmr #(
+      .WIDTH(LB_HB_W),
+      .RESET(LB_HB_HOLD)
+  ) u_hb (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (hb_d),
+      .q_o  (hb_q)
+  );
+
+  jf_lbist_tmr #(
+      .WIDTH(HB_COUNT_W),
+      .RESET(LB_CUT_RESET_CYCLES)
+  ) u_hb_count (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (hb_count_d),
+      .q_o  (hb_count_q)
+  );
+
+  jf_lbist_tmr #(
+      .WIDTH(1),
+      .RESET(1'b1)
+  ) u_gate (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (gate_d),
+      .q_o  (gate_q)
+  );
+
+  jf_lbist_tmr #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_test_mode (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (test_mode_d),
+      .q_o  (test_mode_q)
+  );
+
+  jf_lbist_tmr #(
+      .WIDTH(1),
+      .RESET(1'b1)
+  ) u_iso (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (iso_d),
+      .q_o  (iso_q)
+  );
+
+  jf_lbist_tmr #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_cut_rst_n (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (cut_rst_n_d),
+      .q_o  (cut_rst_n_q)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hb_q        <= LB_HB_HOLD;
-      hb_count_q  <= LB_CUT_RESET_CYCLES;
-      gate_q      <= 1'b1;
-      test_mode_q <= 1'b0;
-      iso_q       <= 1'b1;
-      cut_rst_n_q <= 1'b0;
-      load_q      <= 1'b0;
+      load_q <= 1'b0;
     end else begin
-      hb_q <= hb_d;
-      hb_count_q <= hb_count_d;
-      gate_q <= ~in_session_d & ((hb_d == LB_HB_OFF) | (hb_d == LB_HB_HOLD));
-      test_mode_q <= in_session_d;
-      iso_q       <= in_session_d | (state_d == LB_ST_RESET) | (hb_d == LB_HB_SETTLE) | (hb_d == LB_HB_HOLD);
-      cut_rst_n_q <= (hb_d == LB_HB_OFF);
       load_q <= (state_d == LB_ST_SETUP) & (state_q != LB_ST_SETUP);
     end
   end

@@ -91,8 +91,8 @@ module jf_lbist_regs #(
   localparam [CHAIN_LEN_W-1:0] RST_CHAIN_LEN = LB_RST_CHAIN_LEN[CHAIN_LEN_W-1:0];
   localparam [PATTERN_W-1:0] RST_PATTERNS = LB_RST_PATTERNS[PATTERN_W-1:0];
 
-  // one parity bit per configuration word
-  localparam integer PAR_W = 9;
+  // one parity bit per configuration word and IRQ_ENABLE
+  localparam integer PAR_W = 10;
   localparam integer P_CTRL = 0;
   localparam integer P_SHIFT_CFG = 1;
   localparam integer P_CHAIN_LEN = 2;
@@ -102,7 +102,7 @@ module jf_lbist_regs #(
   localparam integer P_CHAIN_MASK_LO = 6;
   localparam integer P_PERIOD = 7;
   localparam integer P_QUIESCE_TIMEOUT = 8;
-
+  localparam integer P_IRQ_ENABLE = 9;
 
   // transfer states
   localparam integer XFER_W = 2;
@@ -173,6 +173,8 @@ module jf_lbist_regs #(
   reg                       wr_q;
   reg                       start_cmd_q;
   reg                       abort_cmd_q;
+  reg                       wr_parity_q;
+  reg                       cmd_parity_q;
 
   // configuration
   reg                       periodic_q;
@@ -187,6 +189,7 @@ module jf_lbist_regs #(
   reg  [     MASK_LO_W-1:0] chain_mask_lo_q;
   reg  [   LB_PERIOD_W-1:0] period_q;
   reg  [  LB_TIMEOUT_W-1:0] quiesce_timeout_q;
+  reg  [       LB_EV_W-1:0] irq_enable_q;
   reg  [         PAR_W-1:0] parity_q;
   reg                       parity_err_q;
 
@@ -196,7 +199,6 @@ module jf_lbist_regs #(
   reg  [    LB_COUNT_W-1:0] fail_count_q;
   reg  [    LB_COUNT_W-1:0] missed_count_q;
   reg  [      LB_INT_W-1:0] intfault_q;
-  reg  [       LB_EV_W-1:0] irq_enable_q;
   reg                       irq_q;
 
   wire                      start;
@@ -215,6 +217,10 @@ module jf_lbist_regs #(
   wire                      range_bad;
   wire                      write_bad;
   wire                      write_ok;
+  wire                      start_cmd_d;
+  wire                      abort_cmd_d;
+  wire                      ctrl_parity_d;
+  wire                      write_parity_bad;
 
   wire                      we_ctrl;
   wire                      we_shift_cfg;
@@ -297,17 +303,19 @@ module jf_lbist_regs #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      xfer_q      <= XFER_IDLE;
-      pready_q    <= 1'b0;
-      pslverr_q   <= 1'b0;
-      prdata_q    <= 32'd0;
-      rd_word_q   <= {WORD_SEL_W{1'b0}};
-      read_bad_q  <= 1'b0;
-      wr_data_q   <= 32'd0;
-      wr_word_q   <= {WORD_SEL_W{1'b0}};
-      wr_q        <= 1'b0;
-      start_cmd_q <= 1'b0;
-      abort_cmd_q <= 1'b0;
+      xfer_q       <= XFER_IDLE;
+      pready_q     <= 1'b0;
+      pslverr_q    <= 1'b0;
+      prdata_q     <= 32'd0;
+      rd_word_q    <= {WORD_SEL_W{1'b0}};
+      read_bad_q   <= 1'b0;
+      wr_data_q    <= 32'd0;
+      wr_word_q    <= {WORD_SEL_W{1'b0}};
+      wr_q         <= 1'b0;
+      start_cmd_q  <= 1'b0;
+      abort_cmd_q  <= 1'b0;
+      wr_parity_q  <= 1'b0;
+      cmd_parity_q <= 1'b0;
     end else begin
       xfer_q <= xfer_d;
       pready_q <= start_write | (xfer_q == XFER_READ_WAIT);
@@ -318,14 +326,24 @@ module jf_lbist_regs #(
         read_bad_q <= ~mapped;
       end
       if (start_write) begin
-        wr_data_q <= pwdata;
-        wr_word_q <= word_sel;
+        wr_data_q   <= pwdata;
+        wr_word_q   <= word_sel;
+        wr_parity_q <= ^{word_sel, pwdata};
       end
       wr_q <= write_ok;
-      start_cmd_q <= write_ok & (word_sel == W_CTRL) & pwdata[LB_CTRL_START_BIT];
-      abort_cmd_q <= write_ok & (word_sel == W_CTRL) & pwdata[LB_CTRL_ABORT_BIT];
+      start_cmd_q <= start_cmd_d;
+      abort_cmd_q <= abort_cmd_d;
+      cmd_parity_q <= write_ok ^ start_cmd_d ^ abort_cmd_d;
     end
   end
+
+  assign start_cmd_d = write_ok & (word_sel == W_CTRL) & pwdata[LB_CTRL_START_BIT];
+  assign abort_cmd_d = write_ok & (word_sel == W_CTRL) & pwdata[LB_CTRL_ABORT_BIT];
+
+  // The write flops carry parity taken from the bus, so an upset between the
+  // setup edge and the write is a configuration parity fault.
+  assign write_parity_bad = (^{wr_word_q, wr_data_q, wr_parity_q}) |
+      (wr_q ^ start_cmd_q ^ abort_cmd_q ^ cmd_parity_q);
 
   // writes take effect one edge after setup
   assign we_ctrl = wr_q & (wr_word_q == W_CTRL);
@@ -343,6 +361,12 @@ module jf_lbist_regs #(
   assign event_clear = {LB_EV_W{wr_q & (wr_word_q == W_EVENT)}} & wr_data_q[LB_EV_W-1:0];
   assign intfault_clear = {LB_INT_W{wr_q & (wr_word_q == W_INTFAULT)}} & wr_data_q[LB_INT_W-1:0];
 
+  // LOCK is only ever set, so a write cannot replace an upset of it. The
+  // parity of CTRL therefore changes by the bits that the write changes,
+  // which keeps an earlier disagreement until reset.
+  assign ctrl_parity_d = parity_q[P_CTRL] ^ periodic_q ^ wr_data_q[LB_CTRL_PERIODIC_BIT] ^
+      (wr_data_q[LB_CTRL_LOCK_BIT] & ~lock_q);
+
   // configuration words and their parity
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -358,6 +382,7 @@ module jf_lbist_regs #(
       chain_mask_lo_q             <= {MASK_LO_W{1'b0}};
       period_q                    <= {LB_PERIOD_W{1'b0}};
       quiesce_timeout_q           <= LB_RST_QUIESCE_TIMEOUT;
+      irq_enable_q                <= {LB_EV_W{1'b0}};
       parity_q                    <= {PAR_W{1'b0}};
       parity_q[P_SHIFT_CFG]       <= ^{LB_RST_CAPTURE, LB_RST_SE_SETTLE, LB_RST_SHIFT_DIV};
       parity_q[P_CHAIN_LEN]       <= ^RST_CHAIN_LEN;
@@ -368,7 +393,7 @@ module jf_lbist_regs #(
       if (we_ctrl) begin
         periodic_q <= wr_data_q[LB_CTRL_PERIODIC_BIT];
         lock_q <= lock_q | wr_data_q[LB_CTRL_LOCK_BIT];
-        parity_q[P_CTRL] <= wr_data_q[LB_CTRL_PERIODIC_BIT] ^ (lock_q | wr_data_q[LB_CTRL_LOCK_BIT]);
+        parity_q[P_CTRL] <= ctrl_parity_d;
       end
       if (we_shift_cfg) begin
         shift_div_q <= wr_data_q[LB_SHIFT_CFG_DIV_LSB+:LB_SHIFT_DIV_W];
@@ -405,6 +430,10 @@ module jf_lbist_regs #(
       if (we_quiesce_timeout) begin
         quiesce_timeout_q           <= wr_data_q[LB_TIMEOUT_W-1:0];
         parity_q[P_QUIESCE_TIMEOUT] <= ^wr_data_q[LB_TIMEOUT_W-1:0];
+      end
+      if (we_irq_enable) begin
+        irq_enable_q           <= wr_data_q[LB_EV_W-1:0];
+        parity_q[P_IRQ_ENABLE] <= ^wr_data_q[LB_EV_W-1:0];
       end
     end
   end
@@ -462,12 +491,13 @@ module jf_lbist_regs #(
   assign parity_now[P_CHAIN_MASK_LO] = ^chain_mask_lo_q;
   assign parity_now[P_PERIOD] = ^period_q;
   assign parity_now[P_QUIESCE_TIMEOUT] = ^quiesce_timeout_q;
+  assign parity_now[P_IRQ_ENABLE] = ^irq_enable_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       parity_err_q <= 1'b0;
     end else begin
-      parity_err_q <= (|(parity_now ^ parity_q)) | hi_parity_bad;
+      parity_err_q <= (|(parity_now ^ parity_q)) | hi_parity_bad | write_parity_bad;
     end
   end
 
@@ -500,17 +530,13 @@ module jf_lbist_regs #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_q       <= 1'b0;
-      intfault_q   <= {LB_INT_W{1'b0}};
-      irq_enable_q <= {LB_EV_W{1'b0}};
-      irq_q        <= 1'b0;
+      done_q     <= 1'b0;
+      intfault_q <= {LB_INT_W{1'b0}};
+      irq_q      <= 1'b0;
     end else begin
       done_q     <= session_done_i | (done_q & ~event_clear[LB_EV_DONE]);
       intfault_q <= int_fault_i | (intfault_q & ~intfault_clear);
-      if (we_irq_enable) begin
-        irq_enable_q <= wr_data_q[LB_EV_W-1:0];
-      end
-      irq_q <= |(events & irq_enable_q);
+      irq_q      <= |(events & irq_enable_q);
     end
   end
 

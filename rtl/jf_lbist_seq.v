@@ -27,26 +27,28 @@ module jf_lbist_seq #(
 
   localparam integer COUNT_W = 5;
 
-  reg  [   LB_SEQ_W-1:0] phase_q;
   reg  [    COUNT_W-1:0] count_q;
   reg  [CHAIN_LEN_W-1:0] bits_q;
   reg                    unload_q;
   reg                    final_q;
   reg  [  PATTERN_W-1:0] patterns_q;
   reg                    clk_en_q;
-  reg                    scan_en_q;
   reg                    step_q;
   reg                    sample_q;
   reg                    compact_q;
 
   reg  [   LB_SEQ_W-1:0] phase_d;
+  reg                    scan_en_d;
   reg  [    COUNT_W-1:0] count_d;
   reg  [CHAIN_LEN_W-1:0] bits_d;
   reg                    unload_d;
   reg  [  PATTERN_W-1:0] patterns_d;
   reg                    window_d;
 
+  wire [   LB_SEQ_W-1:0] phase_q;
+  wire                   scan_en_q;
   wire [    COUNT_W-1:0] div_last;
+  wire [    COUNT_W-1:0] settle_count;
   wire [    COUNT_W-1:0] settle_last;
   wire [    COUNT_W-1:0] capture_last;
   wire                   count_end;
@@ -55,7 +57,8 @@ module jf_lbist_seq #(
 
   // counts run down to zero from these
   assign div_last = shift_div_i - 1'b1;
-  assign settle_last = {1'b0, se_settle_i} - 1'b1;
+  assign settle_count = {1'b0, se_settle_i};
+  assign settle_last = settle_count - 1'b1;
   assign capture_last = {2'b00, capture_i} - 1'b1;
 
   // An upset that leaves the phase idle, done or unused reads as done, so a
@@ -109,7 +112,7 @@ module jf_lbist_seq #(
       LB_SEQ_CAPTURE: begin
         if (count_end) begin
           phase_d    = LB_SEQ_SETTLE_SHIFT;
-          count_d    = settle_last;
+          count_d    = settle_count;
           patterns_d = patterns_q + 1'b1;
         end
       end
@@ -131,7 +134,7 @@ module jf_lbist_seq #(
 
     if (start_i) begin
       phase_d    = LB_SEQ_SETUP;
-      count_d    = settle_last;
+      count_d    = settle_count;
       unload_d   = 1'b0;
       patterns_d = {PATTERN_W{1'b0}};
       window_d   = 1'b0;
@@ -142,16 +145,53 @@ module jf_lbist_seq #(
     end
   end
 
+  // Scan enable rises one edge after SETUP or the settle after capture is
+  // entered, which is one edge after the last pulse, and falls as the settle
+  // before capture is entered. A stop keeps it for one edge, so it falls
+  // together with test mode.
+  always @(*) begin
+    case (phase_q)
+      LB_SEQ_SETUP:        scan_en_d = 1'b1;
+      LB_SEQ_SHIFT:        scan_en_d = (phase_d != LB_SEQ_SETTLE_CAPTURE);
+      LB_SEQ_SETTLE_SHIFT: scan_en_d = 1'b1;
+      LB_SEQ_DONE:         scan_en_d = 1'b1;
+      default:             scan_en_d = 1'b0;
+    endcase
+
+    if (stop_i) begin
+      scan_en_d = scan_en_q & (phase_q != LB_SEQ_IDLE);
+    end
+  end
+
+  // phase and scan enable, three voted copies each
+  jf_lbist_tmr #(
+      .WIDTH(LB_SEQ_W),
+      .RESET(LB_SEQ_IDLE)
+  ) u_phase (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (phase_d),
+      .q_o  (phase_q)
+  );
+
+  jf_lbist_tmr #(
+      .WIDTH(1),
+      .RESET(1'b0)
+  ) u_scan_en (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (scan_en_d),
+      .q_o  (scan_en_q)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase_q    <= LB_SEQ_IDLE;
       count_q    <= {COUNT_W{1'b0}};
       bits_q     <= {CHAIN_LEN_W{1'b0}};
       unload_q   <= 1'b0;
       final_q    <= 1'b0;
       patterns_q <= {PATTERN_W{1'b0}};
     end else begin
-      phase_q    <= phase_d;
       count_q    <= count_d;
       bits_q     <= bits_d;
       unload_q   <= unload_d;
@@ -161,19 +201,16 @@ module jf_lbist_seq #(
     end
   end
 
-  // Outputs are flops. The pulse takes the first cycle of its window, the
-  // PRPG step and the compaction the second, one cycle behind the sample.
+  // The pulse takes the first cycle of its window, the PRPG step and the
+  // compaction the second, one cycle behind the sample.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clk_en_q  <= 1'b0;
-      scan_en_q <= 1'b0;
       step_q    <= 1'b0;
       sample_q  <= 1'b0;
       compact_q <= 1'b0;
     end else begin
       clk_en_q <= window_d | (phase_d == LB_SEQ_CAPTURE);
-      scan_en_q <= (phase_d == LB_SEQ_SETUP) | (phase_d == LB_SEQ_SHIFT) |
-          (phase_d == LB_SEQ_SETTLE_SHIFT) | (phase_d == LB_SEQ_DONE);
       step_q <= sample_q & ~stop_i;
       sample_q <= window_d;
       compact_q <= sample_q & unload_q & ~stop_i;
