@@ -121,7 +121,7 @@ module jf_lbist_ctrl_checker (
           next = LB_ST_RESET;
           next_outcome = LB_OUT_ABORTED;
           recorded = 1'b1;
-        end else if (state == LB_ST_SETUP && here + 1 == se_settle) begin
+        end else if (state == LB_ST_SETUP && here == LB_TIMEOUT_W'(se_settle)) begin
           next = LB_ST_TEST;
         end else if (state == LB_ST_TEST && seq_done) begin
           next = LB_ST_COMPARE;
@@ -134,8 +134,8 @@ module jf_lbist_ctrl_checker (
           recorded = 1'b1;
         end
       end
-      LB_ST_RESET: if (here + 1 == se_settle + LB_CUT_RESET_CYCLES) next = LB_ST_RELEASE;
-      LB_ST_RELEASE: if (here >= se_settle && !ack_level) next = LB_ST_IDLE;
+      LB_ST_RESET: if (here == LB_TIMEOUT_W'(se_settle) + LB_TIMEOUT_W'(LB_CUT_RESET_CYCLES)) next = LB_ST_RELEASE;
+      LB_ST_RELEASE: if (here > LB_TIMEOUT_W'(se_settle) && !ack_level) next = LB_ST_IDLE;
       default: ;
     endcase
     if (state_fault) begin
@@ -158,6 +158,7 @@ module jf_lbist_ctrl_checker (
   logic clear_timeout_prev;
   logic clear_error_prev;
   logic missed_due;
+  logic in_session_prev;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -174,6 +175,7 @@ module jf_lbist_ctrl_checker (
       clear_timeout_prev <= 1'b0;
       clear_error_prev   <= 1'b0;
       missed_due         <= 1'b0;
+      in_session_prev    <= 1'b0;
     end else begin
       next_prev <= next;
       next_outcome_prev <= next_outcome;
@@ -188,6 +190,7 @@ module jf_lbist_ctrl_checker (
       clear_timeout_prev <= clear_timeout;
       clear_error_prev <= clear_error;
       missed_due <= start && state != LB_ST_IDLE && !state_fault;
+      in_session_prev <= in_session;
     end
   end
 
@@ -224,10 +227,10 @@ module jf_lbist_ctrl_checker (
       !(state == LB_ST_SETUP && state_prev != LB_ST_SETUP) || (state_prev == LB_ST_REQUEST && ack_level_prev))
   else $error("SETUP entered from state %0d", state_prev);
 
-  // CUT controls by state
+  // CUT controls by the state of the cycle before, held over a state fault
   a_test_mode :
-  assert property (@(posedge clk) disable iff (!rst_n) state_fault || test_mode == in_session)
-  else $error("cut_test_mode_o %0d in state %0d", test_mode, state);
+  assert property (@(posedge clk) disable iff (!rst_n) state_fault_prev || test_mode == in_session_prev)
+  else $error("cut_test_mode_o %0d after state %0d", test_mode, state_prev);
 
   a_iso_covers_test_mode :
   assert property (@(posedge clk) disable iff (!rst_n) !test_mode || iso)

@@ -52,8 +52,8 @@ module jf_lbist_seq_checker #(
   // session figures by the test-time formula
   wire [COUNT_W-1:0] loads = COUNT_W'(patterns) + 1;
   wire [COUNT_W-1:0] load_cycles = COUNT_W'(chain_len) * COUNT_W'(shift_div);
-  wire [COUNT_W-1:0] test_cycles = COUNT_W'(se_settle) + loads * load_cycles +
-      COUNT_W'(patterns) * (2 * COUNT_W'(se_settle) + COUNT_W'(capture));
+  wire [COUNT_W-1:0] test_cycles = COUNT_W'(se_settle) + 1 + loads * load_cycles +
+      COUNT_W'(patterns) * (2 * COUNT_W'(se_settle) + COUNT_W'(capture) + 1);
 
   logic [COUNT_W-1:0] elapsed;
   logic [COUNT_W-1:0] shifts;
@@ -63,6 +63,7 @@ module jf_lbist_seq_checker #(
   logic [COUNT_W-1:0] since_scan_en;
   logic [COUNT_W-1:0] capture_run;
   logic scan_en_prev;
+  logic clk_en_prev;
   logic capture_prev;
   logic sample_due;
   logic running;
@@ -77,6 +78,7 @@ module jf_lbist_seq_checker #(
       since_scan_en <= '0;
       capture_run   <= '0;
       scan_en_prev  <= 1'b0;
+      clk_en_prev   <= 1'b0;
       capture_prev  <= 1'b0;
       sample_due    <= 1'b0;
       running       <= 1'b0;
@@ -90,6 +92,7 @@ module jf_lbist_seq_checker #(
       since_scan_en <= (scan_en != scan_en_prev) ? '0 : since_scan_en + 1'b1;
       capture_run   <= capture_pulse ? capture_run + 1'b1 : '0;
       scan_en_prev  <= scan_en;
+      clk_en_prev   <= clk_en;
       capture_prev  <= capture_pulse;
       sample_due    <= sample && !stop;
     end
@@ -105,13 +108,18 @@ module jf_lbist_seq_checker #(
       !clk_en || phase == LB_SEQ_SHIFT || phase == LB_SEQ_CAPTURE)
   else $error("CUT clock enabled in sequencer phase %0d", phase);
 
+  // scan enable changes inside SETUP and the settle after capture
   a_scan_en_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
-      scan_en == (phase == LB_SEQ_SETUP || phase == LB_SEQ_SHIFT || phase == LB_SEQ_SETTLE_SHIFT ||
-                  phase == LB_SEQ_DONE))
+      (phase != LB_SEQ_SHIFT || scan_en) &&
+      (!(phase == LB_SEQ_SETTLE_CAPTURE || phase == LB_SEQ_CAPTURE) || !scan_en))
   else $error("scan enable %0d in sequencer phase %0d", scan_en, phase);
 
-  // no pulse within SE_SETTLE edges of a scan enable change
+  // no pulse on the edge scan enable changes, nor within SE_SETTLE edges after it
+  a_no_pulse_on_change :
+  assert property (@(posedge clk) disable iff (!rst_n) scan_en == scan_en_prev || !clk_en_prev)
+  else $error("CUT pulse on the edge scan enable changed");
+
   a_settle :
   assert property (@(posedge clk) disable iff (!rst_n) !clk_en || settled >= COUNT_W'(se_settle))
   else

@@ -25,24 +25,26 @@ module jf_lbist_cut_checker
   bit in_shift = 0;
   bit in_capture = 0;
   int run_count = 0;
+  bit run_odd = 0;
   longint last_pulse = -1000;
 
   task automatic end_runs(longint n);
     if (in_shift) begin
       chk_shift_runs++;
-      if (chk_counts && run_count != chk_len)
+      if (chk_counts && !run_odd && run_count != chk_len)
         tb_error($sformatf("cut checker: %0d shift pulses in a load ending at edge %0d, expected %0d",
                            run_count, n, chk_len));
     end
     if (in_capture) begin
       chk_capture_runs++;
-      if (chk_counts && run_count != chk_capture)
+      if (chk_counts && !run_odd && run_count != chk_capture)
         tb_error($sformatf("cut checker: %0d capture pulses ending at edge %0d, expected %0d",
                            run_count, n, chk_capture));
     end
     in_shift = 0;
     in_capture = 0;
     run_count = 0;
+    run_odd = 0;
   endtask
 
   // settle that applies to a change, 15 cycles in the hand-back after reset
@@ -59,6 +61,7 @@ module jf_lbist_cut_checker
     logic [2:0] now;
     longint n;
     bit p;
+    bit odd;
     n = cycle;
     p = pulse;
     pulse = 0;
@@ -71,22 +74,23 @@ module jf_lbist_cut_checker
       in_shift = 0;
       in_capture = 0;
       run_count = 0;
+      run_odd = 0;
       boot = 1;
     end
 
-    // A change at edge E allows a pulse at E, which takes the old value, and none at E+1 to
-    // E+SE_SETTLE.
-    // changes made by the asynchronous reset do not count
+    // A change at edge E needs the CUT clock quiet at edges E to E+SE_SETTLE. Changes made by
+    // the asynchronous reset do not count.
     for (int k = 0; k < 3; k++)
       if (!rst_n || !last_rst_n) changed[k] = -1000;
       else if (now[k] != last[k]) begin
         changed[k] = n;
         settle_of[k] = boot ? 15 : chk_settle;
       end
-    if (rst_n && p) begin
+    odd = n >= chk_odd_from && n <= chk_odd_to;
+    if (rst_n && p && !odd) begin
       chk_stable_checks++;
       for (int k = 0; k < 3; k++)
-        if (n > changed[k] && n <= changed[k] + longint'(settle_of[k]))
+        if (n >= changed[k] && n <= changed[k] + longint'(settle_of[k]))
           tb_error($sformatf("cut checker: pulse at edge %0d, %s changed at edge %0d, settle %0d",
                              n, k == 0 ? "cut_test_mode_o" : k == 1 ? "cut_scan_en_o" : "cut_iso_o",
                              changed[k], settle_of[k]));
@@ -96,16 +100,17 @@ module jf_lbist_cut_checker
     // consecutive cycles, CAPTURE_PULSES of them
     if (rst_n && p && last[0]) begin
       if (last[1]) begin
-        if (in_shift && n - last_pulse != longint'(chk_shift_div))
+        if (in_shift && !odd && n - last_pulse != longint'(chk_shift_div))
           tb_error($sformatf("cut checker: shift pulses at edges %0d and %0d, SHIFT_DIV %0d",
                              last_pulse, n, chk_shift_div));
         in_shift = 1;
       end else begin
-        if (in_capture && n - last_pulse != 1)
+        if (in_capture && !odd && n - last_pulse != 1)
           tb_error($sformatf("cut checker: capture pulses at edges %0d and %0d", last_pulse, n));
         in_capture = 1;
       end
       run_count++;
+      run_odd |= odd;
       last_pulse = n;
     end
     if (rst_n && (now[1] != last[1] || now[0] != last[0])) end_runs(n);
@@ -114,7 +119,8 @@ module jf_lbist_cut_checker
     if (rst_n && last_rst_n && last == 3'b000 && now == 3'b000
         && last_cut_rst_n && cut_rst_n) begin
       chk_functional_cycles++;
-      if (!p) tb_error($sformatf("cut checker: no CUT pulse at edge %0d outside a session", n));
+      if (!p && n == chk_skip_edge) chk_skipped++;
+      else if (!p) tb_error($sformatf("cut checker: no CUT pulse at edge %0d outside a session", n));
     end
     if (reset_cycles >= 2 && !p)
       tb_error($sformatf("cut checker: no CUT pulse at edge %0d in reset", n));

@@ -91,7 +91,8 @@ package jf_lbist_ref_pkg;
       return MISR_W == 64 ? '1 : 64'hFFFF_FFFF;
     endfunction
 
-    // test time from the start of SETUP to the outcome, without the fixed cycles
+    // cycles from the entry of SETUP to the entry of COMPARE, so the test time without the two
+    // cycles of COMPARE
     function longint scan_cycles();
       longint p, l, d, s, c;
       p = patterns;
@@ -99,7 +100,7 @@ package jf_lbist_ref_pkg;
       d = shift_div;
       s = se_settle;
       c = capture;
-      return s + (p + 1) * l * d + p * (2 * s + c);
+      return s + (p + 1) * l * d + p * (2 * s + c + 1) + 1;
     endfunction
 
     // scan path faults, for the single fault of the CUT

@@ -135,9 +135,58 @@ package jf_lbist_tb_pkg;
   // upsets that the top deposits into jf_lbist
   event upset_config_parity;
   event upset_state_parity;
+  event upset_state_code;
   event upset_ack_chain;
   event upset_ack_copy;
   event upset_reset_chain;
+  event upset_clock_enable;
+
+  // the flop that upset_config_parity inverts
+  localparam int PARITY_SEED = 0;
+  localparam int PARITY_IRQ_ENABLE = 1;
+  localparam int PARITY_LOCK = 2;
+  localparam int PARITY_WRITE_DATA = 3;
+  localparam int PARITY_START = 4;
+  localparam int PARITY_ABORT = 5;
+  localparam int PARITY_WRITE_WORD = 6;
+  localparam int PARITY_WRITE_PARITY = 7;
+  localparam int PARITY_COMMAND_PARITY = 8;
+  int parity_source = PARITY_SEED;
+  int parity_bit = 0;
+
+  // One copy of a voted CUT control group, named by group and copy (0 to 2 for u_copy_a to
+  // u_copy_c). An upset inverts the bits of upset_mask, a stuck copy is forced to all zeros or
+  // all ones until it is released.
+  localparam int VOTED_GROUPS = 8;
+  int upset_group = 0;
+  int upset_copy = 0;
+  logic [7:0] upset_mask = 8'h1;
+  bit stuck_value = 0;
+  event upset_voted;
+  event stick_voted;
+  event unstick_voted;
+
+  function automatic string voted_group_name(int group);
+    case (group)
+      0: return "u_ctrl.u_gate";
+      1: return "u_ctrl.u_test_mode";
+      2: return "u_ctrl.u_iso";
+      3: return "u_ctrl.u_cut_rst_n";
+      4: return "u_ctrl.u_hb";
+      5: return "u_ctrl.u_hb_count";
+      6: return "u_seq.u_phase";
+      default: return "u_seq.u_scan_en";
+    endcase
+  endfunction
+
+  function automatic int voted_group_width(int group);
+    case (group)
+      4: return 2;
+      5: return 5;
+      6: return 3;
+      default: return 1;
+    endcase
+  endfunction
 
   // CUT state as the top samples it at falling edges
   longint unsigned cut_func_count = 0;
@@ -157,6 +206,15 @@ package jf_lbist_tb_pkg;
   longint unsigned chk_shift_runs = 0;
   longint unsigned chk_capture_runs = 0;
   longint unsigned chk_functional_cycles = 0;
+
+  // one functional edge that a test expects without a CUT pulse, and how often it was missed
+  longint chk_skip_edge = -1;
+  int unsigned chk_skipped = 0;
+
+  // pulses that an upset of the sequencer's clock enable may have added, removed or moved out
+  // of their spacing, judged by the test instead
+  longint chk_odd_from = -1;
+  longint chk_odd_to = -1;
 
   // PRPG, phase shifter and MISR
   function automatic logic [31:0] prpg_step(logic [31:0] s);

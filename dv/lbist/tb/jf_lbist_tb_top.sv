@@ -112,11 +112,54 @@ module jf_lbist_tb_top #(
     cut_func_out = 32'(func_out);
   end
 
-  // A configuration parity upset flips one SEED bit and a second event flips it back. The flop
-  // is written by the design with nonblocking assignments, so the flip is a deposit that lasts
-  // until the register is next written.
-  always @(upset_config_parity) dut.u_regs.seed_q[0] = ~dut.u_regs.seed_q[0];
+  // A configuration parity upset inverts the flop that parity_source names, by default one SEED
+  // bit, and a second event inverts it back. The flop is written by the design with nonblocking
+  // assignments, so the flip is a deposit that lasts until the flop is next loaded.
+  always @(upset_config_parity)
+    case (parity_source)
+      PARITY_IRQ_ENABLE: dut.u_regs.irq_enable_q[parity_bit] = ~dut.u_regs.irq_enable_q[parity_bit];
+      PARITY_LOCK: dut.u_regs.lock_q = ~dut.u_regs.lock_q;
+      PARITY_WRITE_DATA: dut.u_regs.wr_data_q[parity_bit] = ~dut.u_regs.wr_data_q[parity_bit];
+      PARITY_START: dut.u_regs.start_cmd_q = ~dut.u_regs.start_cmd_q;
+      PARITY_ABORT: dut.u_regs.abort_cmd_q = ~dut.u_regs.abort_cmd_q;
+      PARITY_WRITE_WORD: dut.u_regs.wr_word_q[0] = ~dut.u_regs.wr_word_q[0];
+      PARITY_WRITE_PARITY: dut.u_regs.wr_parity_q = ~dut.u_regs.wr_parity_q;
+      PARITY_COMMAND_PARITY: dut.u_regs.cmd_parity_q = ~dut.u_regs.cmd_parity_q;
+      default: dut.u_regs.seed_q[0] = ~dut.u_regs.seed_q[0];
+    endcase
   always @(upset_state_parity) dut.u_ctrl.state_parity_q = ~dut.u_ctrl.state_parity_q;
+  always @(upset_clock_enable) dut.u_seq.clk_en_q = ~dut.u_seq.clk_en_q;
+
+  // code 7 with a parity bit that agrees with it, so only the code check can see it
+  always @(upset_state_code) begin
+    dut.u_ctrl.state_parity_q = dut.u_ctrl.state_parity_q ^ (^dut.u_ctrl.state_q) ^ 1'b1;
+    dut.u_ctrl.state_q = 3'd7;
+  end
+
+  // one copy of a voted group
+  `define JF_LBIST_VOTED_COPY(group, copy, flop, width) \
+  always @(upset_voted) \
+    if (upset_group == group && upset_copy == copy) flop = flop ^ upset_mask[width-1:0]; \
+  always @(stick_voted) \
+    if (upset_group == group && upset_copy == copy) begin \
+      if (stuck_value) force flop = '1; \
+      else force flop = '0; \
+    end \
+  always @(unstick_voted) if (upset_group == group && upset_copy == copy) release flop;
+
+  `define JF_LBIST_VOTED_GROUP(group, path, width) \
+  `JF_LBIST_VOTED_COPY(group, 0, path.u_copy_a.value_q, width) \
+  `JF_LBIST_VOTED_COPY(group, 1, path.u_copy_b.value_q, width) \
+  `JF_LBIST_VOTED_COPY(group, 2, path.u_copy_c.value_q, width)
+
+  `JF_LBIST_VOTED_GROUP(0, dut.u_ctrl.u_gate, 1)
+  `JF_LBIST_VOTED_GROUP(1, dut.u_ctrl.u_test_mode, 1)
+  `JF_LBIST_VOTED_GROUP(2, dut.u_ctrl.u_iso, 1)
+  `JF_LBIST_VOTED_GROUP(3, dut.u_ctrl.u_cut_rst_n, 1)
+  `JF_LBIST_VOTED_GROUP(4, dut.u_ctrl.u_hb, 2)
+  `JF_LBIST_VOTED_GROUP(5, dut.u_ctrl.u_hb_count, 5)
+  `JF_LBIST_VOTED_GROUP(6, dut.u_seq.u_phase, 3)
+  `JF_LBIST_VOTED_GROUP(7, dut.u_seq.u_scan_en, 1)
 
   // synchronizer faults: chain a shows the wrong level for two cycles, or the held copies differ
   always @(upset_ack_chain) begin

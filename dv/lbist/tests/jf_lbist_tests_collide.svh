@@ -79,16 +79,16 @@
       for (int n = 0; n < 100 && system.ack_rise < q; n++) tick();
       setup = system.ack_rise + ACK_TO_SETUP;
       r = edge_compare(setup) + OUTCOME_FIXED;
-      targets = '{setup + 2, edge_compare(setup) + 1, r + 3, r + model.se_settle + CUT_RESET_PULSES + 1};
+      targets = '{setup + 2, edge_compare(setup) + 1, r + 3, edge_release(r)};
       foreach (targets[k]) begin
         write_at(targets[k], LB_REG_CTRL, 32'h1);
         model.count_missed();
       end
-      after_edge(r + 2 * model.se_settle + CUT_RESET_PULSES + 2);
+      after_edge(edge_handed_back(r) + 2);
       expect_eq("sessions for six STARTs", 1, ev_tm_rise.size());
       expect_eq("timeout_o for refused STARTs", 0, ev_timeout_rise.size());
       expect_eq("test time with refused STARTs", model.scan_cycles() + OUTCOME_FIXED,
-                first_after(ev_tm_fall, setup) - setup);
+                first_after(ev_tm_fall, setup) - CONTROL_LAG - setup);
       model.finish_compare(scan.misr);
       finish_session("STARTs refused in every busy state", LB_OUT_PASS, 1);
       system.set_mode(jf_lbist_system::ANSWER);
@@ -105,7 +105,7 @@
       tick(3);
       expect_eq("fail_o rise", r, first_after(ev_fail_rise, setup));
       expect_true("fail_o kept after a clear on its set edge", vif.fail);
-      after_edge(r + 2 * model.se_settle + CUT_RESET_PULSES + 2);
+      after_edge(edge_handed_back(r) + 2);
       model.finish_compare(model.run_scan(no_fault(), 0).misr);
       finish_session("clear on the FAIL edge", LB_OUT_FAIL, 1);
     endtask

@@ -4,16 +4,30 @@
 
     // session edges, counted from SETUP
     function longint edge_test(longint setup);
-      return setup + model.se_settle;
+      return setup + model.se_settle + 1;
     endfunction
 
     function longint edge_load(longint setup, int j);
       return edge_test(setup) + longint'(j) * (model.chain_len * model.shift_div + 2 * model.se_settle
-                                               + model.capture);
+                                               + model.capture + 1);
     endfunction
 
     function longint edge_compare(longint setup);
       return setup + model.scan_cycles();
+    endfunction
+
+    // hand-back edges, counted from RESET
+    function longint edge_release(longint r);
+      return r + model.se_settle + CUT_RESET_PULSES + 1;
+    endfunction
+
+    function longint edge_handed_back(longint r);
+      return r + 2 * model.se_settle + CUT_RESET_PULSES + 2;
+    endfunction
+
+    // a session's end with the acknowledge falling in time, counted from SETUP
+    function longint edge_session_end(longint setup);
+      return edge_handed_back(edge_compare(setup) + OUTCOME_FIXED) + 2;
     endfunction
 
     // starts a session and returns once SETUP is seen, or at its absence with an error
@@ -42,7 +56,7 @@
       end
       for (int n = 0; n < 400 && ev_tm_rise.size() == 0; n++) tick();
       if (ev_tm_rise.size() == 0) tb_error($sformatf("%s: no SETUP", what));
-      else setup = ev_tm_rise[0];
+      else setup = ev_tm_rise[0] - CONTROL_LAG;
       model.state = LB_ST_SETUP;
     endtask
 
@@ -53,23 +67,21 @@
       pulse_t p;
       longint s;
       s = model.se_settle;
-      after_edge(r + 2 * s + CUT_RESET_PULSES + 2);
-      expect_eq({what, ": cut_test_mode_o fall"}, r, first_after(ev_tm_fall, r - 1));
+      after_edge(edge_handed_back(r) + 2);
+      expect_eq({what, ": cut_test_mode_o fall"}, r + CONTROL_LAG, first_after(ev_tm_fall, r - 1));
       expect_eq({what, ": cut_rst_n_o fall"}, r, first_after(ev_crst_fall, r - 1));
-      expect_eq({what, ": cut_iso_o fall"}, r + s + CUT_RESET_PULSES, first_after(ev_iso_fall, r));
-      expect_eq({what, ": test_req_o fall"}, r + s + CUT_RESET_PULSES, first_after(ev_req_fall, r));
-      expect_eq({what, ": cut_rst_n_o rise"}, r + 2 * s + CUT_RESET_PULSES,
-                first_after(ev_crst_rise, r));
+      expect_eq({what, ": cut_iso_o fall"}, edge_release(r) + CONTROL_LAG, first_after(ev_iso_fall, r));
+      expect_eq({what, ": test_req_o fall"}, edge_release(r), first_after(ev_req_fall, r));
+      expect_eq({what, ": cut_rst_n_o rise"}, edge_handed_back(r), first_after(ev_crst_rise, r));
       for (int k = 1; k <= CUT_RESET_PULSES; k++) begin
-        p.edge_num = r + s + k;
+        p.edge_num = r + s + 1 + k;
         p.scan_en = 0;
         p.test_mode = 0;
         p.iso = 1;
         p.cut_rst_n = 0;
         expected.push_back(p);
       end
-      check_pulses({what, ": pulses after the abort"}, first_quiet, r + 2 * s + CUT_RESET_PULSES,
-                   expected);
+      check_pulses({what, ": pulses after the abort"}, first_quiet, edge_handed_back(r), expected);
     endtask
 
     // end of a session: DONE, then the registers, then every event cleared
@@ -112,6 +124,7 @@
     localparam int IN_RESET = 5;
     localparam int IN_RELEASE = 6;
     localparam int IN_IDLE = 7;
+    localparam int IN_SETUP_FIRST = 8;
 
     function string state_text(int where);
       case (where)
@@ -122,6 +135,7 @@
         IN_COMPARE: return "COMPARE";
         IN_RESET: return "RESET";
         IN_RELEASE: return "RELEASE";
+        IN_SETUP_FIRST: return "the first cycle of SETUP";
         default: return "IDLE";
       endcase
     endfunction
@@ -131,13 +145,14 @@
       longint r;
       r = edge_compare(setup) + OUTCOME_FIXED;
       case (where)
-        IN_SETUP: return setup + 2;
+        IN_SETUP: return setup + CONTROL_LAG + 2;
+        IN_SETUP_FIRST: return setup + 1;
         IN_SHIFT: return edge_load(setup, 1) + 2 * model.shift_div + 1;
         IN_CAPTURE:
         return edge_load(setup, 0) + model.chain_len * model.shift_div + model.se_settle + 2;
         IN_COMPARE: return edge_compare(setup) + 1;
         IN_RESET: return r + model.se_settle + 4;
-        default: return r + model.se_settle + CUT_RESET_PULSES + 3;
+        default: return edge_release(r) + 2;
       endcase
     endfunction
 
@@ -183,17 +198,18 @@
       end
 
       system.set_mode(jf_lbist_system::ANSWER, 2, 6);
-      start_and_wait_setup(what, setup, kind == 1 && where == IN_SETUP);
+      start_and_wait_setup(what, setup, (kind == 1 && where == IN_SETUP) || where == IN_SETUP_FIRST);
       if (setup < 0) return;
       w = abort_edge(where, setup);
       act_at(kind, w, where);
-      ends_session = where == IN_SETUP || where == IN_SHIFT || where == IN_CAPTURE;
+      ends_session = where == IN_SETUP || where == IN_SETUP_FIRST || where == IN_SHIFT ||
+          where == IN_CAPTURE;
       r = ends_session ? w : edge_compare(setup) + OUTCOME_FIXED;
       check_hand_back(what, r, ends_session ? w + 1 : r + 1);
-      expect_eq({what, ": SETUP"}, setup, ev_tm_rise.size() > 0 ? ev_tm_rise[0] : -1);
+      expect_eq({what, ": SETUP"}, setup, ev_tm_rise.size() > 0 ? ev_tm_rise[0] - CONTROL_LAG : -1);
       if (ends_session)
         expect_eq({what, ": patterns captured"}, patterns_before(setup, r), count_between(
-                  ev_se_rise, setup + 1, r - 1));
+                  ev_se_rise, setup + CONTROL_LAG + 1, r));
       expect_eq({what, ": fail_o"}, 0, ev_fail_rise.size());
       if (kind == 2) repair_parity();
       if (where == IN_COMPARE || ends_session) begin
@@ -305,9 +321,9 @@
         if (late[k] == 0) begin
           // seen on the timeout edge: the session goes on
           after_edge(t + 1);
-          expect_eq("SETUP on the timeout edge", t, first_after(ev_tm_rise, q));
+          expect_eq("SETUP on the timeout edge", t, first_after(ev_tm_rise, q) - CONTROL_LAG);
           expect_eq("no timeout_o", 0, ev_timeout_rise.size());
-          after_edge(edge_compare(t) + OUTCOME_FIXED + 2 * model.se_settle + CUT_RESET_PULSES + 2);
+          after_edge(edge_session_end(t));
           model.finish_compare(scan.misr);
           finish_session("acknowledge on the timeout edge", LB_OUT_PASS, 1);
         end else begin
@@ -328,8 +344,7 @@
           expect_eq("test_req_o rise after the acknowledge is seen low", f + ACK_TO_SETUP,
                     first_after(ev_req_rise, q2));
           for (int n = 0; n < 200 && ev_tm_rise.size() == 0; n++) tick();
-          after_edge(edge_compare(ev_tm_rise[0]) + OUTCOME_FIXED + 2 * model.se_settle +
-                     CUT_RESET_PULSES + 2);
+          after_edge(edge_session_end(ev_tm_rise[0] - CONTROL_LAG));
           model.finish_compare(scan.misr);
           finish_session("session after the late acknowledge", LB_OUT_PASS, 1);
         end
@@ -346,7 +361,7 @@
       start_and_wait_setup("START in TEST", setup);
       write_at(edge_load(setup, 1) + 3, LB_REG_CTRL, 32'h1);
       model.count_missed();
-      after_edge(edge_compare(setup) + OUTCOME_FIXED + 2 * model.se_settle + CUT_RESET_PULSES + 2);
+      after_edge(edge_session_end(setup));
       expect_eq("one session for two STARTs", 1, ev_tm_rise.size());
       expect_eq("no timeout_o for a refused START", 0, ev_timeout_rise.size());
       model.finish_compare(model.signature);
@@ -363,13 +378,13 @@
       system.set_mode(jf_lbist_system::ANSWER, 8, 8);
       start_and_wait_setup("configuration writes", setup);
       r = edge_compare(setup) + OUTCOME_FIXED;
-      edges = '{setup + 2, edge_load(setup, 1) + 1, edge_compare(setup) + 1, r + 3,
-                r + model.se_settle + CUT_RESET_PULSES + 1};
+      edges = '{setup + CONTROL_LAG + 2, edge_load(setup, 1) + 1, edge_compare(setup) + 1, r + 3,
+                edge_release(r)};
       foreach (edges[k]) begin
         write_at(edges[k], LB_REG_SEED, 32'hDEAD_0001, 1);
         checks++;
       end
-      after_edge(r + 2 * model.se_settle + CUT_RESET_PULSES + 2);
+      after_edge(edge_handed_back(r) + 2);
       model.finish_compare(model.signature);
       finish_session("configuration writes", LB_OUT_PASS, 1);
       rd_check(LB_REG_SEED, model.seed);
@@ -530,7 +545,7 @@
         tb_error($sformatf("%s: no SETUP", what));
         return;
       end
-      setup = ev_tm_rise[0];
+      setup = ev_tm_rise[0] - CONTROL_LAG;
       t_end = edge_compare(setup);
       while (cycle < t_end && system.drops == 0) tick();
       m = system.ack_fall;

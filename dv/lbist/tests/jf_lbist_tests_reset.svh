@@ -23,7 +23,7 @@
       arm_checker();
     endtask
 
-    // the hand-back after reset, from the reset at edge e to edge 0 + 32
+    // the hand-back after reset, from the reset at edge e to edge 0 + 33
     task check_boot(string what, longint e, longint edge0);
       int missing, extra;
       after_edge(edge0 + BOOT_ISO_EDGE + BOOT_SETTLE + 2);
@@ -37,8 +37,8 @@
         bit seen;
         seen = 0;
         foreach (pulses[k]) if (pulses[k].edge_num == n) seen = 1;
-        if (n <= edge0 + BOOT_ISO_EDGE && !seen) missing++;
-        if (n > edge0 + BOOT_ISO_EDGE && seen) extra++;
+        if (n <= edge0 + BOOT_LAST_PULSE && !seen) missing++;
+        if (n > edge0 + BOOT_LAST_PULSE && seen) extra++;
       end
       expect_eq({what, ": edges without a CUT pulse in reset"}, 0, missing);
       expect_eq({what, ": CUT pulses in the settle after reset"}, 0, extra);
@@ -133,11 +133,11 @@
         arm_checker();
         scan = model.run_scan(no_fault(), 0);
         for (int n = 0; n < 300 && first_after(ev_tm_rise, e) < 0; n++) tick();
-        setup = first_after(ev_tm_rise, e);
-        after_edge(edge_compare(setup) + OUTCOME_FIXED + 2 * model.se_settle + CUT_RESET_PULSES + 2);
+        setup = first_after(ev_tm_rise, e) - CONTROL_LAG;
+        after_edge(edge_session_end(setup));
         model.finish_compare(scan.misr);
         expect_eq("test time of the session after reset", model.scan_cycles() + OUTCOME_FIXED,
-                  first_after(ev_tm_fall, setup) - setup);
+                  first_after(ev_tm_fall, setup) - CONTROL_LAG - setup);
         wr(LB_REG_IRQ_ENABLE, 32'h1 << LB_EV_DONE);
         finish_session("session started in the first cycle after reset", model.outcome, 1);
       end

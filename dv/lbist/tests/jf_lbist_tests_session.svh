@@ -65,10 +65,10 @@
       d = model.shift_div;
       s = model.se_settle;
       c = model.capture;
-      x = l * d + 2 * s + c;
+      x = l * d + 2 * s + c + 1;
       q.delete();
       for (int j = 0; j <= model.patterns; j++) begin
-        base = setup + s + j * x;
+        base = setup + s + 1 + j * x;
         for (int i = 0; i < l; i++) begin
           p.edge_num = base + i * d + 1;
           p.scan_en = 1;
@@ -89,13 +89,52 @@
         end
       end
       for (int k = 1; k <= CUT_RESET_PULSES; k++) begin
-        p.edge_num = reset_edge + s + k;
+        p.edge_num = reset_edge + s + 1 + k;
         p.scan_en = 0;
         p.test_mode = 0;
         p.iso = 1;
         p.cut_rst_n = 0;
         q.push_back(p);
       end
+    endfunction
+
+    // An upset of the sequencer's clock enable adds or removes the CUT pulse at edge e. An added
+    // pulse takes the control levels that the port checks see, and the CUT counts it as a shift
+    // or a capture by them.
+    longint upset_pulse_edge = -1;
+
+    function void toggle_pulse(string what, ref pulse_t q[$], input longint e, output int shift_delta,
+                               output int capture_delta);
+      pulse_t p;
+      int at;
+      bit found;
+      shift_delta = 0;
+      capture_delta = 0;
+      found = 0;
+      foreach (q[k]) if (q[k].edge_num == e) begin
+        found = 1;
+        at = k;
+      end
+      if (found) begin
+        p = q[at];
+        q.delete(at);
+      end else begin
+        bit seen;
+        seen = 0;
+        foreach (pulses[k]) if (pulses[k].edge_num == e) begin
+          p = pulses[k];
+          seen = 1;
+        end
+        if (!seen) begin
+          tb_error($sformatf("%s: no CUT pulse added at edge %0d", what, e));
+          return;
+        end
+        at = 0;
+        while (at < q.size() && q[at].edge_num < e) at++;
+        q.insert(at, p);
+      end
+      if (p.scan_en) shift_delta = found ? -1 : 1;
+      else if (p.test_mode) capture_delta = found ? -1 : 1;
     endfunction
 
     // every pulse from SETUP to the CUT's reset release against the schedule
@@ -122,21 +161,23 @@
       end
     endfunction
 
-    // LB-2: scan enable rises at SETUP and at the start of every settle after capture
+    // LB-2: scan enable rises one edge into SETUP and one edge after every last capture pulse
     function void check_scan_enable(string what, longint setup, longint reset_edge);
       longint rises[$], falls[$], seen_rises[$], seen_falls[$];
       longint b, g, ld;
-      b = setup + model.se_settle;
+      b = edge_test(setup);
       ld = longint'(model.chain_len) * model.shift_div;
-      g = ld + 2 * model.se_settle + model.capture;
-      rises.push_back(setup);
+      g = ld + 2 * model.se_settle + model.capture + 1;
+      rises.push_back(setup + CONTROL_LAG);
       for (int j = 0; j < model.patterns; j++) begin
         falls.push_back(b + j * g + ld);
-        rises.push_back(b + j * g + ld + model.se_settle + model.capture);
+        rises.push_back(b + j * g + ld + model.se_settle + model.capture + 1);
       end
-      falls.push_back(reset_edge);
-      foreach (ev_se_rise[k]) if (ev_se_rise[k] >= setup && ev_se_rise[k] <= reset_edge) seen_rises.push_back(ev_se_rise[k]);
-      foreach (ev_se_fall[k]) if (ev_se_fall[k] >= setup && ev_se_fall[k] <= reset_edge) seen_falls.push_back(ev_se_fall[k]);
+      falls.push_back(reset_edge + CONTROL_LAG);
+      foreach (ev_se_rise[k])
+        if (ev_se_rise[k] >= setup && ev_se_rise[k] <= reset_edge + CONTROL_LAG) seen_rises.push_back(ev_se_rise[k]);
+      foreach (ev_se_fall[k])
+        if (ev_se_fall[k] >= setup && ev_se_fall[k] <= reset_edge + CONTROL_LAG) seen_falls.push_back(ev_se_fall[k]);
       checks++;
       if (seen_rises != rises || seen_falls != falls)
         tb_error($sformatf("%s: cut_scan_en_o rises %p falls %p, expected rises %p falls %p", what,
@@ -148,10 +189,14 @@
       return model.read(LB_REG_STATUS);
     endfunction
 
+    bit misr_unknown = 0;
+
     task check_registers_after(string what);
       rd_check(LB_REG_STATUS, status_value());
-      rd_check(LB_REG_MISR_LO, model.misr[31:0]);
-      if (NUM_CHAINS == 64) rd_check(LB_REG_MISR_HI, model.misr[63:32]);
+      if (!misr_unknown) begin
+        rd_check(LB_REG_MISR_LO, model.misr[31:0]);
+        if (NUM_CHAINS == 64) rd_check(LB_REG_MISR_HI, model.misr[63:32]);
+      end
       rd_check(LB_REG_PATTERN_DONE, 32'(model.pattern_done));
       rd_check(LB_REG_RUN_COUNT, 32'(model.run_count));
       rd_check(LB_REG_FAIL_COUNT, 32'(model.fail_count));
@@ -191,6 +236,7 @@
       pulse_t expected[$];
       longint w, setup, reset_edge, idle_edge;
       longint shifts0, captures0;
+      int shift_delta, capture_delta;
       bit fail_expected;
       logic [63:0] sig;
 
@@ -203,7 +249,7 @@
       set_signature(sig);
       wr(LB_REG_IRQ_ENABLE, 32'h1 << LB_EV_DONE);
       arm_checker();
-      fail_expected = ((sig ^ scan.misr) & model.misr_bits()) != 0;
+      fail_expected = opt.upset_fail || ((sig ^ scan.misr) & model.misr_bits()) != 0;
       clear_events();
       shifts0 = longint'(cut_shift_count);
       captures0 = longint'(cut_capture_count);
@@ -222,46 +268,49 @@
         tb_error($sformatf("%s: no SETUP", what));
         return;
       end
-      setup = ev_tm_rise[0];
+      setup = ev_tm_rise[0] - CONTROL_LAG;
       r.setup = setup;
       r.req_rise = first_after(ev_req_rise, w);
       r.ack_rise = system.ack_rise;
       expect_eq({what, ": test_req_o rise after START"}, w + 1, r.req_rise);
       expect_eq({what, ": SETUP after the acknowledge"}, r.ack_rise + ACK_TO_SETUP, setup);
-      expect_eq({what, ": cut_scan_en_o rise at SETUP"}, setup, first_after(ev_se_rise, w));
-      expect_eq({what, ": cut_iso_o rise at SETUP"}, setup, first_after(ev_iso_rise, w));
+      expect_eq({what, ": cut_scan_en_o rise after SETUP"}, setup + CONTROL_LAG, first_after(ev_se_rise, w));
+      expect_eq({what, ": cut_iso_o rise after SETUP"}, setup + CONTROL_LAG, first_after(ev_iso_rise, w));
       model.state = LB_ST_SETUP;
 
       // scan and compare
       reset_edge = setup + model.scan_cycles() + OUTCOME_FIXED;
       for (int n = 0; n < model.scan_cycles() + 100 && ev_tm_fall.size() == 0; n++) tick();
-      r.reset = first_after(ev_tm_fall, setup);
+      r.reset = first_after(ev_tm_fall, setup) - CONTROL_LAG;
       expect_eq({what, ": test time from SETUP to the outcome"}, reset_edge - setup, r.reset - setup);
-      model.finish_compare(scan.misr);
+      model.finish_compare(opt.upset_fail ? ~sig : scan.misr);
+      misr_unknown = opt.upset_fail;
       r.outcome = model.outcome;
       r.misr = scan.misr;
 
       // hand-back
-      after_edge(reset_edge + 2 * model.se_settle + CUT_RESET_PULSES + 2);
+      after_edge(edge_handed_back(reset_edge) + 2);
       r.iso_fall = first_after(ev_iso_fall, setup);
       r.req_fall = first_after(ev_req_fall, setup);
       r.cut_rst_rise = first_after(ev_crst_rise, setup);
       r.fail_rise = first_after(ev_fail_rise, setup);
       expect_eq({what, ": cut_rst_n_o fall"}, reset_edge, first_after(ev_crst_fall, setup));
-      expect_eq({what, ": cut_scan_en_o fall at RESET"}, reset_edge, ev_se_fall[$]);
-      expect_eq({what, ": cut_iso_o fall"}, reset_edge + model.se_settle + CUT_RESET_PULSES, r.iso_fall);
-      expect_eq({what, ": test_req_o fall"}, reset_edge + model.se_settle + CUT_RESET_PULSES,
-                r.req_fall);
-      expect_eq({what, ": cut_rst_n_o rise"}, reset_edge + 2 * model.se_settle + CUT_RESET_PULSES,
-                r.cut_rst_rise);
+      expect_eq({what, ": cut_scan_en_o fall after RESET"}, reset_edge + CONTROL_LAG, ev_se_fall[$]);
+      expect_eq({what, ": cut_iso_o fall"}, edge_release(reset_edge) + CONTROL_LAG, r.iso_fall);
+      expect_eq({what, ": test_req_o fall"}, edge_release(reset_edge), r.req_fall);
+      expect_eq({what, ": cut_rst_n_o rise"}, edge_handed_back(reset_edge), r.cut_rst_rise);
       expect_eq({what, ": fail_o rise"}, fail_expected ? reset_edge : -1, r.fail_rise);
+      shift_delta = 0;
+      capture_delta = 0;
       if (!opt.skip_timing) begin
         expected_pulses(setup, reset_edge, expected);
+        if (opt.pulse_upset) toggle_pulse(what, expected, upset_pulse_edge, shift_delta, capture_delta);
         check_pulses(what, setup + 1, r.cut_rst_rise, expected);
       end
       check_scan_enable(what, setup, reset_edge);
-      expect_eq({what, ": CUT shift pulses"}, scan.pulses, longint'(cut_shift_count) - shifts0);
-      expect_eq({what, ": CUT capture pulses"}, longint'(model.patterns) * model.capture,
+      expect_eq({what, ": CUT shift pulses"}, scan.pulses + shift_delta,
+                longint'(cut_shift_count) - shifts0);
+      expect_eq({what, ": CUT capture pulses"}, longint'(model.patterns) * model.capture + capture_delta,
                 longint'(cut_capture_count) - captures0);
 
       // back to IDLE once the acknowledge is low
@@ -271,6 +320,7 @@
       expect_eq({what, ": DONE interrupt"}, idle_edge + 2, ev_irq_rise[$]);
       model.state = LB_ST_IDLE;
       check_registers_after(what);
+      misr_unknown = 0;
       clear_all_events();
       cut_x_enable = 0;
     endtask
