@@ -441,6 +441,10 @@ LBIST_TB_TOP := jf_lbist_tb_top
 LBIST_TESTS_LIST := dv/lbist/tests.list
 LBIST_KNOWN_FAILURES := dv/lbist/known_failures.list
 LBIST_CHECKERS_F := $(wildcard dv/lbist/checkers/checkers.f)
+# As for the other blocks, make coverage counts the min and default builds.
+# Only the max build elaborates the 64-chain words and MISR, and
+# LBIST_COVERAGE_CONFIGS="min default max" counts them too.
+LBIST_COVERAGE_CONFIGS ?= min default
 
 LBIST_TOP_RESULTS := $(shell awk '!/^[ \t]*(\#|$$)/ { n = split($$2, c, ","); \
 	for (i = 1; i <= n; i++) print "$(RESULTS)/lbist/" c[i] "/lbist_" $$1 ".res" }' $(LBIST_TESTS_LIST) 2>/dev/null)
@@ -453,7 +457,8 @@ LBIST_TB_BINARIES := $(foreach config,$(LBIST_CONFIGS),$(OUT)/lbist_tb/$(config)
 $(LBIST_TB_BINARIES): $(OUT)/lbist_tb/%/V$(LBIST_TB_TOP): $(SIM_SOURCES)
 	@rm -rf $(@D); mkdir -p $(@D)
 	@echo "build lbist tb $*"
-	@$(VERILATOR_SIM) --top-module $(LBIST_TB_TOP) -Mdir $(@D) -F dv/lbist/tb/tb.f -F $(LBIST_RTL_F) \
+	@$(VERILATOR_SIM) $(if $(filter $*,$(LBIST_COVERAGE_CONFIGS)),$(COVERAGE_FLAGS)) --top-module $(LBIST_TB_TOP) \
+		-Mdir $(@D) -F dv/lbist/tb/tb.f -F $(LBIST_RTL_F) \
 		$(addprefix -F ,$(LBIST_CHECKERS_F)) $(call lbist_gparams,$*) > $(@D)/build.log 2>&1 \
 		|| { echo "build lbist tb $*: FAILED, see $(@D)/build.log"; rm -f $@; }
 
@@ -462,7 +467,9 @@ $(RESULTS)/lbist/$(1)/lbist_%.res: KNOWN_FAILURES := $(LBIST_KNOWN_FAILURES)
 $(RESULTS)/lbist/$(1)/lbist_%.res: $(OUT)/lbist_tb/$(1)/V$(LBIST_TB_TOP)
 	@mkdir -p $$(@D)
 	@if [ -x $$< ]; then \
-		timeout $(TEST_TIMEOUT) $$< +TEST=$$* $(SIM_ARGS) > $$(@D)/$$*.log 2>&1; \
+		rm -f $$(@D)/$$*.dat; \
+		timeout $(TEST_TIMEOUT) $$< +TEST=$$* $(SIM_ARGS) +verilator+coverage+file+$$(@D)/$$*.dat \
+			> $$(@D)/$$*.log 2>&1; \
 		echo $$$$? > $$(@D)/$$*.rc; \
 	else echo "testbench did not build, see $$(<D)/build.log" > $$(@D)/$$*.log; echo 1 > $$(@D)/$$*.rc; fi
 	@$$(call judge,lbist_$$*,$(1),$$@,[ "$$$$(cat $$(@D)/$$*.rc)" = 0 ] && grep -q -x 'PASS $$*' $$(@D)/$$*.log,$$(@D)/$$*.log)
@@ -531,12 +538,25 @@ LSC_COVERAGE_RUNS := $(foreach config,$(LSC_COVERAGE_CONFIGS), \
 	$(foreach unit,$(LSC_COVERAGE_UNITS),$(foreach config,$(UNIT_CONFIGS_$(unit)), \
 		$(RESULTS)/unit/$(config)/$(unit).res=$(OUT)/unit/$(unit)/$(config)/coverage.dat))
 
-# each block passes or fails on its own, and both are always reported
+# jf_lbist from its own top-level runs, named as jf_lsc's are. The end-to-end
+# level is not counted, as for jf_lsc.
+LBIST_COVERAGE_RESULTS := $(foreach config,$(LBIST_COVERAGE_CONFIGS),$(filter $(RESULTS)/lbist/$(config)/%,$(LBIST_TOP_RESULTS)))
+LBIST_COVERAGE_RUNS := $(foreach result,$(LBIST_COVERAGE_RESULTS), \
+	$(result)=$(dir $(result))$(patsubst lbist_%.res,%.dat,$(notdir $(result))))
+
+# each block passes or fails on its own, and all are always reported
 coverage: test
 	@status=0; \
 	dv/coverage/report.sh fcu $(OUT)/coverage $(COVERAGE_RUNS) || status=1; \
 	dv/coverage/report.sh lsc $(OUT)/lsc_coverage $(LSC_COVERAGE_RUNS) || status=1; \
+	dv/coverage/report.sh lbist $(OUT)/lbist_coverage $(LBIST_COVERAGE_RUNS) || status=1; \
 	exit $$status
+
+# jf_lbist alone, from the runs it counts, without the rest of make test
+.PHONY: coverage-lbist
+coverage-lbist:
+	@$(MAKE) --no-print-directory -k $(LBIST_COVERAGE_RESULTS) || true
+	@dv/coverage/report.sh lbist $(OUT)/lbist_coverage $(LBIST_COVERAGE_RUNS)
 
 # deliberate one-line bugs, each built in its own copy of the RTL, see dv/mutants
 MUTANT_JOBS ?= $(NPROC)
@@ -545,9 +565,18 @@ mutants:
 	@TABLE=dv/mutants/lsc_mutants.tsv BUILD=$(OUT)/mutants-lsc JOBS=$(MUTANT_JOBS) dv/mutants/run.sh
 	@TABLE=dv/mutants/lbist_mutants.tsv BUILD=$(OUT)/mutants-lbist JOBS=$(MUTANT_JOBS) dv/mutants/run.sh
 
-# SymbiYosys proofs at small sizes, see dv/formal
+# SymbiYosys proofs at small sizes, see dv/formal. Both sets always run and
+# each passes or fails on its own.
 formal:
-	@FORMAL_OUT=$(OUT)/formal dv/formal/run.sh
+	@status=0; \
+	FORMAL_OUT=$(OUT)/formal dv/formal/run.sh || status=1; \
+	FORMAL_OUT=$(OUT)/formal-lbist dv/formal/lbist/run.sh || status=1; \
+	exit $$status
+
+# jf_lbist's proofs alone, see dv/formal/lbist
+.PHONY: formal-lbist
+formal-lbist:
+	@FORMAL_OUT=$(OUT)/formal-lbist dv/formal/lbist/run.sh
 
 # upset campaign on the default build, outside CI, see dv/campaign
 # CAMPAIGN_WEIBULL holds the shape, the scale and its unit (cycles or ns) of
@@ -622,6 +651,21 @@ synth-lsc:
 
 pnr-lsc:
 	$(call flow_recipe,$(LSC_PNR_BUILD),pnr,syn/lsc/config.mk,$(LSC_RTL_F),,finish,syn/pnr_check.tcl)
+
+# jf_lbist, default build, from its own config and SDC, with the platform's
+# clock gate cell behind jf_clock_gate
+LBIST_SYNTH_BUILD ?= /tmp/jf_lbist_synth
+LBIST_PNR_BUILD ?= /tmp/jf_lbist_pnr
+
+.PHONY: synth-lbist pnr-lbist
+synth: synth-lbist
+pnr: pnr-lbist
+
+synth-lbist:
+	$(call flow_recipe,$(LBIST_SYNTH_BUILD),synth,syn/lbist/config.mk,$(LBIST_RTL_F),,synth,syn/report.tcl)
+
+pnr-lbist:
+	$(call flow_recipe,$(LBIST_PNR_BUILD),pnr,syn/lbist/config.mk,$(LBIST_RTL_F),,finish,syn/pnr_check.tcl)
 
 # gate level, outside CI, on the netlist that make pnr synthesized
 

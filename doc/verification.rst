@@ -410,6 +410,120 @@ the design (a late alarm expiry, a late handshake timeout, a skipped queued
 occurrence, an occurrence on every cycle of a high level, an interrupt
 escalated to fatal).
 
+Proofs of jf_lbist
+------------------
+
+``make formal`` also runs the tasks of ``dv/formal/lbist/jf_lbist.sby``, and
+``make formal-lbist`` runs them alone. The harness holds the whole jf_lbist
+at its min build (8 chains, ``CHAIN_LEN_W`` 6, ``PATTERN_W`` 8). The
+properties are written once, in ``dv/lbist/checkers/jf_lbist_props.sv``,
+which is bound to jf_lbist in every top-level and end-to-end test at the
+shipped sizes and read by the harness.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - rule of the interface specification
+   * - settle (``p_settle``)
+     - when ``cut_scan_en_o``, ``cut_test_mode_o`` or ``cut_iso_o`` changes
+       at edge E, no CUT pulse at edges E to E + ``SE_SETTLE``
+   * - signature (``p_clock_off``, ``p_sample_*``, ``p_compact_*``,
+       ``p_pattern_done_*``, ``p_rise_after_capture``)
+     - the CUT clock is off in SETUP and COMPARE, the scan-out register
+       samples on exactly the shift pulses of TEST, and the
+       MISR takes one word the edge after each shift pulse while
+       ``PATTERN_DONE`` is not 0 and none otherwise. ``PATTERN_DONE`` is 0 in
+       SETUP, steps by one only on a capture pulse and never passes
+       ``PATTERNS``, and scan enable rises in TEST only after a capture
+       pulse, so the first load is never compacted and every shift pulse of
+       an unload gives the MISR exactly one word
+   * - session end (``p_idle_no_request``, ``p_request_to_release``,
+       ``p_release_end``, ``p_session_bound``)
+     - ``test_req_o`` is low in IDLE, RELEASE is entered within T + TT + S +
+       17 cycles of REQUEST (the handshake limit, the test time and the CUT
+       reset), IDLE follows on the first edge after the settle at which the
+       acknowledge is seen low, and with a system that lowers ``test_ack_i``
+       in time a session ends within the bound of the specification's RESET
+       and RELEASE section
+   * - session window (``p_window_entry``, ``p_functional_outside``,
+       ``p_boot_release``)
+     - SETUP is entered only from REQUEST with ``test_req_o`` high and the
+       acknowledge seen high. From IDLE or REQUEST the CUT is never in test
+       mode, isolated or in reset, except in the hand-back after a reset of
+       jf_lbist, whose edges are checked
+
+A CUT pulse at edge t is taken as the clock gate's enable in cycle t - 1.
+The gate's latch itself is not modelled. ``p_session_bound`` sits in the
+harness, because it needs the system's timing. The testbench checks its two
+parts, ``p_request_to_release`` and ``p_release_end``, against whatever
+acknowledge the system model gives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - properties
+     - reach
+     - reset
+   * - ``prove``
+     - settle, signature, session window, ``p_idle_no_request``
+     - unbounded, k-induction at depth 20
+     - first step
+   * - ``reset``
+     - as ``prove``
+     - unbounded, k-induction at depth 20
+     - any step
+   * - ``bound``
+     - session end
+     - bounded, depth 72 from any IDLE state that the ``prove`` task allows
+     - none
+   * - ``boot``
+     - all, among them the hand-back edges after reset
+     - bounded, depth 40
+     - first step
+   * - ``cover``
+     - a timeout, an unload of the third pattern, an abort in TEST and a
+       session that passes
+     - cover, depth 80
+     - any step
+
+Every session starts in IDLE, and the longest session within the limits of
+the ``bound`` task lasts 69 cycles, so its depth of 72 covers every session
+whatever the state it starts from. The harness assumes:
+
+* every configuration field within the specification's range, and in the
+  ``bound`` task ``SHIFT_DIV`` 2 to 3, ``SE_SETTLE``, ``CAPTURE_PULSES``,
+  ``CHAIN_LEN`` and ``PATTERNS`` 1 to 2, ``PERIOD`` 0 to 12 and
+  ``QUIESCE_TIMEOUT`` 0 to 8;
+* configuration held from the cycle after IDLE is left until IDLE is entered
+  again, as the refusal of configuration writes while busy gives;
+* ``START``, ``ABORT``, the event clears, the configuration parity error and
+  the signature compare free on every cycle, and ``test_ack_i`` and
+  ``cut_scan_out_i`` free;
+* in the ``bound`` task only, a system whose acknowledge reaches the
+  synchronizer's first flops low no later than 2 edges after
+  ``test_req_o`` falls and stays low while the request is low;
+* no upset. That no state fault is seen is asserted.
+
+The register file is cut at its outputs, so its refusal rules, parity and
+lock are not part of the proof. Invariants of the sequencer (``p_seq_*`` in
+the harness) make the induction close; they read its phase and counts and
+are proved with the properties. In the testbench the properties stop at the
+first state fault until the next reset and say so in the test log, because
+a state fault may end a session or restart the hand-back outside the rules
+above.
+
+On the block's first version, which changed the CUT controls on the edge of
+a CUT pulse, the ``boot`` task fails ``p_settle`` and ``p_boot_release``
+at the hand-back after reset, where isolation fell with a pulse at edge 16,
+the ``prove`` task fails ``p_settle``, and so does the testbench's
+``session_pass``. Copies of the design with one-line faults (the MISR
+compacting in the first load, RELEASE left before the CUT's reset is
+released, test mode following the next state, no handshake timeout) fail
+``p_compact_only_unload``, ``p_functional_outside``, ``p_settle`` and
+``p_request_to_release``.
+
 Fault-injection campaign
 ========================
 

@@ -16,3 +16,4 @@ endmodule
 bind jf_log jf_cover_start u_cover_start (.clk(clk));
 bind jf_rollback jf_cover_start u_cover_start (.clk(clk));
 bind jf_lsc_bus jf_cover_start u_cover_start (.clk(clk));
+bind jf_lbist jf_cover_start u_cover_start (.clk(clk));

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: dv/coverage/report.sh fcu|lsc OUT_DIR RESULT=DATA...
+# usage: dv/coverage/report.sh fcu|lsc|lbist OUT_DIR RESULT=DATA...
 set -uo pipefail
 cd "$(dirname "$(realpath "$0")")/../.."
 
@@ -10,7 +10,7 @@ required=90
 status=0
 
 # Each block counts the files of its own file list in its own runs, so the
-# leaves that jf_lsc shares with Jackfish-FCU count in both.
+# leaves that jf_lsc and jf_lbist share with Jackfish-FCU count in each.
 case $block in
   fcu)
     name=Jackfish-FCU
@@ -23,6 +23,12 @@ case $block in
     file_list=rtl/jf_lsc.f
     exclusions=dv/coverage/lsc_exclusions.list
     cover_source=dv/lsc/checkers/jf_lsc_cover_points.sv
+    ;;
+  lbist)
+    name=jf_lbist
+    file_list=rtl/jf_lbist.f
+    exclusions=dv/coverage/lbist_exclusions.list
+    cover_source=dv/lbist/checkers/jf_lbist_cover.sv
     ;;
   *)
     echo "coverage: FAIL unknown block '$block'"

@@ -11,7 +11,9 @@ package jf_lbist_tests_pkg;
   localparam int ACK_TO_SETUP = 4;  // acknowledge driven after edge m, SETUP entered at edge m + 4
   localparam int OUTCOME_FIXED = 2;  // COMPARE to the outcome edge
   localparam int CUT_RESET_PULSES = 16;
-  localparam int BOOT_ISO_EDGE = 16;  // edges counted from the first edge out of reset
+  localparam int CONTROL_LAG = 1;  // test mode, isolation and scan enable follow the state an edge later
+  localparam int BOOT_LAST_PULSE = 16;  // edges counted from the first edge out of reset
+  localparam int BOOT_ISO_EDGE = 17;
   localparam int BOOT_SETTLE = 15;
   localparam int BOOT_EDGE0 = 3;  // rst_n raised after edge a, edge 0 is a + 3
 
@@ -31,6 +33,8 @@ package jf_lbist_tests_pkg;
     logic [63:0] signature;
     bit x_enable;
     bit skip_timing;
+    bit pulse_upset;  // one CUT pulse added or removed at upset_pulse_edge
+    bit upset_fail;  // FAIL with a signature that the model does not predict
   } session_opt_t;
 
   // edges seen at the ports during one session
@@ -233,6 +237,8 @@ package jf_lbist_tests_pkg;
     `include "jf_lbist_tests_meet.svh"
     `include "jf_lbist_tests_reset.svh"
     `include "jf_lbist_tests_collide.svh"
+    `include "jf_lbist_tests_upset.svh"
+    `include "jf_lbist_tests_cover.svh"
 
     task report_result();
       if (finished) return;
@@ -308,6 +314,14 @@ package jf_lbist_tests_pkg;
         "counters_saturate": test_counters_saturate();
         "sync_faults": test_sync_faults();
         "state_parity_states": test_state_parity_states();
+        "setup_first_cycle": test_setup_first_cycle();
+        "vote_upsets": test_vote_upsets();
+        "vote_stuck_copies": test_vote_stuck_copies();
+        "parity_lock_ctrl": test_parity_lock_ctrl();
+        "parity_irq_enable": test_parity_irq_enable();
+        "parity_apb_write": test_parity_apb_write();
+        "clock_enable_upsets": test_clock_enable_upsets();
+        "state_code_7": test_state_code_7();
         default: tb_error($sformatf("unknown test '%s'", name));
       endcase
     endtask
