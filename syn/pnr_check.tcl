@@ -64,6 +64,12 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# jf_lbist: the one clock gate cell and the voters survive the layout
+if { $::env(DESIGN_NAME) == "jf_lbist" } {
+  source [file dirname [info script]]/lbist/checks.tcl
+  set failures [concat $failures [lbist_check_gate $block] [lbist_check_voters $block]]
+}
+
 set design_area [sta::format_area [rsz::design_area] 1]
 puts "design area: $design_area um2, instances: [llength [$block getInsts]]"
 

@@ -23,7 +23,7 @@ foreach inst [$block getInsts] {
     set area($unit) 0.0
   }
   incr cells($unit)
-  if { [$master isSequential] } {
+  if { [$master isSequential] && ![string match ICG* [$master getName]] } {
     incr flops($unit)
   }
   set area($unit) [expr { $area($unit) + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu }]
@@ -62,6 +62,21 @@ if { $::env(DESIGN_NAME) == "jf_lsc" } {
   set groups {
     {u_cmp/m_q u_cmp/c_q}
   }
+} elseif { $::env(DESIGN_NAME) == "jf_lbist" } {
+  # voted copies of the CUT controls, the hand-back and the sequencer phase
+  source [file dirname [info script]]/lbist/checks.tcl
+  set groups {}
+  foreach {voted bits} $lbist_voted_bits {
+    set counts {}
+    foreach copy {u_copy_a u_copy_b u_copy_c} {
+      lappend counts [count_flops $voted/$copy]
+    }
+    puts "copies $voted/u_copy_a, _b, _c: [join $counts {, }] flops, $bits each expected"
+    if { [lsort -unique $counts] != $bits } {
+      lappend failures "voted copies of $voted differ or are missing"
+    }
+  }
+  set failures [concat $failures [lbist_check_voters $block]]
 } else {
   set groups {
     {u_core/u_reaction_a u_core/u_reaction_b}
@@ -127,6 +142,30 @@ if { $::env(DESIGN_NAME) == "jf_fcu" } {
   }
 }
 
+# The CUT clock must leave through the one integrated clock gate cell, which
+# drives cut_clk_o. A gate built from a latch and an AND cell would not be
+# timed as a clock gate.
+if { $::env(DESIGN_NAME) == "jf_lbist" } {
+  set gate_failures [lbist_check_gate $block]
+  set failures [concat $failures $gate_failures]
+  if { [llength $gate_failures] == 0 } {
+    set gate {}
+    foreach inst [$block getInsts] {
+      if { [string match ICG* [[$inst getMaster] getName]] } {
+        set gate $inst
+      }
+    }
+    set gate_out [$gate findITerm GCLK]
+    set port [$block findBTerm cut_clk_o]
+    if { $gate_out == "NULL" || $port == "NULL" || [$gate_out getNet] == "NULL"
+         || [$gate_out getNet] != [$port getNet] } {
+      lappend failures "the clock gate cell does not drive cut_clk_o"
+    } else {
+      puts "clock gate [$gate getName] ([[$gate getMaster] getName]) drives cut_clk_o"
+    }
+  }
+}
+
 # every input port has a delay and every endpoint is timed
 if { ![check_setup -verbose -no_input_delay -unconstrained_endpoints] } {
   lappend failures "unconstrained ports or endpoints"
@@ -138,22 +177,63 @@ if { $latches != 0 } {
   lappend failures "$latches latches"
 }
 
-# Time the clock group alone, so no recovery or removal check, because the
+# Time the clock groups alone, so no recovery or removal check, because the
 # reset tree is not buffered before placement.
-proc worst_slack { delay corner } {
-  set path [lindex [find_timing_paths -path_delay $delay -corner $corner -path_group clk] 0]
-  return [get_property $path slack]
+set clock_groups {}
+foreach clock [all_clocks] {
+  lappend clock_groups [get_property $clock name]
 }
 
-puts "\nsetup, corner WC"
-report_checks -path_delay max -corner WC -path_group clk -group_path_count 10 -format end
-report_checks -path_delay max -corner WC -path_group clk -fields {fanout slew cap} -digits 1
+proc worst_slack { delay corner } {
+  set worst {}
+  foreach group $::clock_groups {
+    set path [lindex [find_timing_paths -path_delay $delay -corner $corner -path_group $group] 0]
+    if { $path != "" && ($worst == "" || [get_property $path slack] < $worst) } {
+      set worst [get_property $path slack]
+    }
+  }
+  if { $worst == "" } {
+    puts "synth checks: FAIL (no $delay path timed at $corner)"
+    exit 1
+  }
+  return $worst
+}
 
-puts "\nhold, corner BC"
-report_checks -path_delay min -corner BC -path_group clk -group_path_count 5 -format end
+foreach group $clock_groups {
+  puts "\nsetup, corner WC"
+  report_checks -path_delay max -corner WC -path_group $group -group_path_count 10 -format end
+  report_checks -path_delay max -corner WC -path_group $group -fields {fanout slew cap} -digits 1
 
-puts [format "worst setup slack (WC): %.1f ps" [worst_slack max WC]]
-puts [format "worst hold slack (BC, ideal clock): %.1f ps" [worst_slack min BC]]
+  puts "\nhold, corner BC"
+  report_checks -path_delay min -corner BC -path_group $group -group_path_count 5 -format end
+}
+
+set setup_slack [worst_slack max WC]
+set hold_slack [worst_slack min BC]
+puts [format "worst setup slack (WC): %.1f ps" $setup_slack]
+puts [format "worst hold slack (BC, ideal clock): %.1f ps" $hold_slack]
+if { $setup_slack < 0 } {
+  lappend failures "negative setup slack at WC"
+}
+if { $hold_slack < 0 } {
+  lappend failures "negative hold slack at BC"
+}
+
+# the CUT clock timed as data, apart from the logic
+if { $::env(DESIGN_NAME) == "jf_lbist" } {
+  foreach {delay corner check} {max WC setup min BC hold} {
+    set path [lindex [find_timing_paths -path_delay $delay -corner $corner -path_group cut_clk_o] 0]
+    if { $path == "" } {
+      lappend failures "cut_clk_o has no $check path at $corner"
+      continue
+    }
+    set slack [get_property $path slack]
+    puts [format "cut_clk_o %s slack (%s, ideal clock): %.1f ps" $check $corner $slack]
+    if { $slack < 0 } {
+      lappend failures "negative $check slack on cut_clk_o at $corner"
+    }
+  }
+}
 
 if { [llength $failures] == 0 } {
   puts "synth checks: pass"
