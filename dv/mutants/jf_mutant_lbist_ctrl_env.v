@@ -1,4 +1,6 @@
-module jf_mutant_lbist_ctrl_env (
+module jf_mutant_lbist_ctrl_env #(
+    parameter integer COUNT_WHEN_READ = 0
+) (
     clk,
     rst_n,
     test_ack_i,
@@ -42,8 +44,8 @@ module jf_mutant_lbist_ctrl_env (
   `include "jf_lbist_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer OBSERVED_W = 2 * LB_STATE_W + 3 + LB_SE_SETTLE_W + LB_TIMEOUT_W + LB_HB_W +
-      LB_HB_COUNT_W + LB_PERIOD_W + 10 + LB_OUTCOME_W + LB_INT_W + 4 + 4;
+  localparam integer OBSERVED_W = LB_STATE_W + 3 + LB_SE_SETTLE_W + LB_TIMEOUT_W + LB_HB_W +
+      LB_HB_COUNT_W + LB_PERIOD_W + 13 + LB_OUTCOME_W + LB_INT_W + 4 + 4;
 
   input wire clk;
   input wire rst_n;
@@ -128,15 +130,21 @@ module jf_mutant_lbist_ctrl_env (
   wire [3:0] peek_ack_chains;
 
   wire [OBSERVED_W-1:0] registers;
+  wire count_read;
 
   // The remaining count is reloaded on every edge while the timer is off, so
   // it is compared only while the timer runs.
   assign observed_o = registers & {OBSERVED_W{live}};
 
+  // With COUNT_WHEN_READ set, the settle count is compared only in SETUP and
+  // COMPARE, the two states that read it, because it runs down in every other.
+  assign count_read = (COUNT_WHEN_READ == 0) | (peek_state == LB_ST_SETUP) |
+      (peek_state == LB_ST_COMPARE);
+
   assign registers = {
     peek_state,
     peek_state_parity,
-    peek_count,
+    peek_count & {LB_SE_SETTLE_W{count_read}},
     peek_aborted,
     peek_elapsed,
     peek_req,
@@ -159,8 +167,7 @@ module jf_mutant_lbist_ctrl_env (
     peek_missed,
     peek_int_fault,
     peek_ack_held,
-    peek_ack_chains,
-    state_o
+    peek_ack_chains
   };
 
   jf_lbist_ctrl u_ctrl (

@@ -1,15 +1,16 @@
 # jf_lbist_ctrl against its mutant, from reset, with every register of the
 # unit compared through observed_o
 [gold]
-read_verilog -I gold/rtl/include gold/rtl/jf_sync.v gold/rtl/jf_ack_sync.v gold/rtl/jf_lbist_ctrl.v gold/dv/mutants/jf_mutant_lbist_ctrl_env.v
+read_verilog -I gold/rtl/include gold/rtl/jf_sync.v gold/rtl/jf_ack_sync.v gold/rtl/jf_copy_reg.v gold/rtl/jf_lbist_vote.v gold/rtl/jf_lbist_tmr.v gold/rtl/jf_lbist_ctrl.v gold/dv/mutants/jf_mutant_lbist_ctrl_env.v
 
 [gate]
-read_verilog -I gate/rtl/include gate/rtl/jf_sync.v gate/rtl/jf_ack_sync.v gate/rtl/jf_lbist_ctrl.v gate/dv/mutants/jf_mutant_lbist_ctrl_env.v
+read_verilog -I gate/rtl/include gate/rtl/jf_sync.v gate/rtl/jf_ack_sync.v gate/rtl/jf_copy_reg.v gate/rtl/jf_lbist_vote.v gate/rtl/jf_lbist_tmr.v gate/rtl/jf_lbist_ctrl.v gate/dv/mutants/jf_mutant_lbist_ctrl_env.v
 
 [script]
 hierarchy -top jf_mutant_lbist_ctrl_env
 proc
-# the synchronizer chains are kept apart for synthesis, not here
+# the synchronizer chains and the voted copies are kept apart for synthesis,
+# not here
 setattr -unset keep_hierarchy c:*
 flatten
 connect -nounset -set peek_state u_ctrl.state_q
