@@ -48,22 +48,36 @@ the mutants or reading, and limits of the checks, each with its reason.
    * - On the min build the route from ISOLATED to the unused pair code
        cannot be reached, because its only pair cannot be isolated.
      - The min build has one pair and no spare.
-   * - Some flop groups of jf_lsc are still open: the restore step, scrub
-       pointer and read flags of the safe state, the correction backlog, the
-       self-test flops, the ``CTRL`` and ``SELFTEST`` command flops and the
-       APB transfer flops. An upset there can skip or repeat a restore beat,
-       start the pair or a self-test, or answer one APB transfer wrongly.
-     - They are neither covered by the compare nor checked, and no campaign
-       has yet shown them masked.
-   * - In jf_lsc a normal read whose request buffer entry has a parity
-       error, and a request whose port register or read tracker is upset,
-       can reach the system on the edge the error is found, one edge before
-       FAILED stops the pair. An upset that sets the port register's valid
-       bit while it is empty repeats its last request, which can be a write,
-       and one that sets a request buffer valid bit can send a stale read.
-     - The parity checks are registered to keep the port paths short. A
-       device read is blocked by its entry check, because it is the one read
-       that must not repeat.
+   * - In jf_lsc an upset of a request buffer valid bit or of the read
+       tracker can send a stale normal read, or one read over the limit, on
+       the edge before FAILED stops the pair.
+     - These groups are checked on the edge after the upset, to keep the
+       port paths short. The port register itself holds a request back in
+       the cycle its parity fails.
+   * - An upset of a jf_lsc device region register (``DEV0`` or ``DEV1`` base
+       or mask) in RUN can class a device read accepted on the next edge as
+       a normal read. It loads the port register on the edge FAILED is
+       entered and stays there until the system takes it, so one device read
+       can reach the system unchecked.
+     - Blocking reads on that edge needs a new input of ``jf_lsc_bus``, which
+       the bus unit testbench and the bus proofs do not yet connect.
+   * - An upset that lowers jf_lsc's ``pready`` in a write's response cycle
+       makes the host start the transfer again, so the write is done twice,
+       on the FAILED edge. After FAILED, a self-test that an upset of the
+       sequencer started runs on, and the specification leaves ``SELFTEST``
+       and ``SELFTEST_DONE`` open in that case.
+     - The slave does not look at ``penable``, as in Jackfish-FCU, and FAILED
+       does not stop the self-test sequencer.
+   * - After an upset of jf_lsc's self-test sequencer the specification
+       leaves ``SELFTEST`` and the ``SELFTEST_DONE`` event open from edge
+       t + 2, and it leaves ``CYCLE_HI`` open after an upset of a read's word
+       select and the restore beats after an upset of the safe-state
+       control. The reference model does not check them. Not tested at the
+       top level: an APB write whose ``pready`` an upset lowers, and upsets
+       of the recovery controller's run, stop, restore and pending flops.
+       Multi-bit flops are mostly upset in bit 0 only.
+     - The specification leaves these open, and the tests were written in
+       one pass.
    * - jf_lsc's reference model does not predict ``STATUS.HOLD`` for a
        device read still in flight at the stop, or ``m_in_o`` on the edge
        after the replay is released.
@@ -83,7 +97,7 @@ the mutants or reading, and limits of the checks, each with its reason.
        top-level reference model.
    * - Mutant 4 of jf_lsc's table is killed by the bus unit testbench's
        directed ``test_tail_checks`` at the max build only. The eqy proofs of
-       mutants 13, 27 and 41 run at the smallest sizes, and the proofs of 27
+       mutants 27 and 41 run at the smallest sizes, and the proofs of 27
        and 41 compare the check's clean bit, carried data and PC only while
        the check or flag stage is valid, which is how the controller and the
        safe state read them.
@@ -139,56 +153,62 @@ the mutants or reading, and limits of the checks, each with its reason.
        model expects 0x12). The cause in the Verilog models was not found.
      - ``make gl-reset`` runs the Verilog cell models in Icarus, which
        cannot run the class-based testbench.
-   * - ``lsc_control_flop_fatal`` is a listed known failure on every build.
-       After a deposit into ``u_ctrl.freeze_mismatch_q`` in STOPPED, FAILED
-       comes on the specified edge, but the MISMATCH event is also set one
-       edge earlier, which the reference model does not predict. Its runs on
-       the min and default builds are left out of ``make coverage``.
-     - The specification does not say which events an upset of a recovery
-       control flop may set before FAILED.
-   * - In ``make campaign-lsc`` five reported runs (upsets of
-       ``u_bus.sys_addr_q`` or ``sys_wdata_q`` while the system accepted the
-       request) let a wrong access reach the system before ``fatal_o`` rose.
-     - The port register is checked on the edge after it is loaded, see the
-       row on the port register above.
-   * - jf_lbist has not been synthesized or laid out, so its 800 MHz clock is
-       not measured, and it is not counted in ``make coverage`` or proved in
-       ``make formal``. Its synthesis needs ``OPENROAD_CLKGATE`` defined, so
-       that ``jf_clock_gate`` maps to the platform's clock gate cell, and a
-       check that exactly one such cell is in the netlist.
-     - Not started. The block's first version lands with its tests.
-   * - jf_lbist changes ``cut_scan_en_o``, ``cut_test_mode_o`` or
-       ``cut_iso_o`` on the edge of the last CUT pulse before a settle (the
-       last functional pulse at the start of a session, the last capture
-       pulse, an abort in TEST and the last pulse in the CUT reset). The CUT
-       takes the old value on that pulse, but these nets are not timed at
-       speed, so the change races the pulse on a net whose hold is not
-       checked. The CUT-interface checker follows the specification's rule
-       and allows it.
-     - The specification reads a change at edge E as a change in a cycle
-       with the clock off after it. Moving each change one edge after the
-       last pulse, and the test-time formula with it, would remove the
-       race. Not done yet.
-   * - jf_lbist's CUT control flops (the gate enable, test mode, isolation
-       and CUT reset flops, the hand-back phase and count) and the
-       sequencer's phase are single flops. One upset can reset, clamp or
-       stop the clock of the CUT while it is in normal use, and nothing
-       reports it.
-     - Three voted copies kept apart in synthesis would close it. Not built.
+   * - A disagreement between the voted copies of a jf_lbist CUT control
+       group is not reported. A copy with a permanent fault leaves its group
+       unprotected without a sign, and a second fault in that group reaches
+       the CUT.
+     - Each copy is reloaded from the vote, which masks one upset. Reporting
+       a disagreement was not specified.
+   * - jf_lbist's ``test_req_o`` flop, the registered signature compare
+       (``u_misr.match_q``), the held fault levels, the outcome, the event
+       and counter pulses and the request and period timers are single
+       unchecked flops. An upset can send the system a one-cycle request,
+       turn a failing signature into PASS in the cycle COMPARE reads it,
+       drop a FAIL before Jackfish-FCU samples it, or move a timeout or a
+       periodic start.
+     - The architecture's protection covers the configuration, the session
+       state and the CUT controls. These flops were left out of the voted
+       groups.
+   * - An upset of jf_lbist's APB write data between the setup and the write
+       is reported as CFG_PARITY, but the wrong value stays written, with
+       parity that agrees, until software writes it again.
+     - The parity is taken from the bus, so the register's own parity
+       follows the upset value.
+   * - A state fault of jf_lbist in the first cycle of SETUP hands the CUT
+       back with one missed pulse and no CUT reset, and the session-end bound
+       of the specification holds only without a state fault, because one in
+       RESET or RELEASE restarts the hand-back.
+     - As specified. Isolation has not risen in that cycle.
+   * - jf_lbist's proofs cut the register file at its outputs, so its
+       refusal rules, lock, parity and APB slave are not proved, and the
+       configuration is assumed held during a session. The session-end
+       bound is proved bounded (depth 72) within small limits and with the
+       acknowledge falling within 2 cycles. A CUT pulse is taken as the gate
+       enable of the cycle before, without the latch. No upset is modelled,
+       and the induction rests on harness invariants on sequencer internals.
+       Property 2 proves the timing of the MISR step, not the word's value.
+     - Proof size and run time in CI. Signature values rest on the tests
+       against the reference model.
+   * - ``clock_enable_upsets`` turns every assertion and cover point off
+       around its upsets of ``u_seq.clk_en_q``, because Verilator's
+       ``$assertoff`` is global. In its three FAIL cases the reference model
+       does not predict the signature, so only the outcome is checked. The
+       upset tests of jf_lbist land every upset mid-cycle.
+     - The upset breaks the sequencer checker's invariants on purpose.
+   * - jf_lbist's netlist has had neither ``make gl-test`` nor a reset check
+       from X. The 250 ps limit on the ``cut_clk_o`` delay is the SDC's own,
+       because the specification gives none, and the CUT's clock tree is not
+       modelled.
+     - Not done yet.
+   * - The eqy proofs of jf_lbist's mutant table compare the vote of each
+       voted group, not each copy. Rows 4 and 20 name text that occurs more
+       than once in ``jf_lbist_ctrl.v``, so ``dv/mutants/run.sh`` cannot move
+       them when lines shift, and their line numbers are checked by hand.
+     - The voted copies are tested by upset in ``vote_upsets``.
    * - jf_lbist's RELEASE has no timeout. A system that never drops the
        acknowledge holds jf_lbist in RELEASE, which shows only through
        refused periodic starts raising ``timeout_o``.
      - The plan gives no bound for the acknowledge's fall.
-   * - jf_lbist's configuration parity misses two cases. A ``CTRL`` write
-       recomputes the parity of ``CTRL`` from the current ``LOCK`` flop, so
-       an upset of ``LOCK`` followed by a ``CTRL`` write is not detected, and
-       ``IRQ_ENABLE`` and the APB write data flops carry no parity.
-     - Found by reading the register file. Not fixed yet.
-   * - Rows 2 and 13 of jf_lbist's mutant table are waived by reasoning (a
-       counter reset value reloaded before it is read, and the read address
-       capture used only in a read's wait state). An eqy proof of row 2 did
-       not close by induction.
-     - No proof was found in the time given.
    * - jf_lbist's ``FAIL_COUNT`` saturation is not driven by any test, because
        it needs 65,535 failing sessions. Sessions at the min build with fewer
        than 25 unload pulses never reach the MISR's top bit, so only the longer

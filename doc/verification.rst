@@ -410,120 +410,6 @@ the design (a late alarm expiry, a late handshake timeout, a skipped queued
 occurrence, an occurrence on every cycle of a high level, an interrupt
 escalated to fatal).
 
-Proofs of jf_lbist
-------------------
-
-``make formal`` also runs the tasks of ``dv/formal/lbist/jf_lbist.sby``, and
-``make formal-lbist`` runs them alone. The harness holds the whole jf_lbist
-at its min build (8 chains, ``CHAIN_LEN_W`` 6, ``PATTERN_W`` 8). The
-properties are written once, in ``dv/lbist/checkers/jf_lbist_props.sv``,
-which is bound to jf_lbist in every top-level and end-to-end test at the
-shipped sizes and read by the harness.
-
-.. list-table::
-   :header-rows: 1
-
-   * - property
-     - rule of the interface specification
-   * - settle (``p_settle``)
-     - when ``cut_scan_en_o``, ``cut_test_mode_o`` or ``cut_iso_o`` changes
-       at edge E, no CUT pulse at edges E to E + ``SE_SETTLE``
-   * - signature (``p_clock_off``, ``p_sample_*``, ``p_compact_*``,
-       ``p_pattern_done_*``, ``p_rise_after_capture``)
-     - the CUT clock is off in SETUP and COMPARE, the scan-out register
-       samples on exactly the shift pulses of TEST, and the
-       MISR takes one word the edge after each shift pulse while
-       ``PATTERN_DONE`` is not 0 and none otherwise. ``PATTERN_DONE`` is 0 in
-       SETUP, steps by one only on a capture pulse and never passes
-       ``PATTERNS``, and scan enable rises in TEST only after a capture
-       pulse, so the first load is never compacted and every shift pulse of
-       an unload gives the MISR exactly one word
-   * - session end (``p_idle_no_request``, ``p_request_to_release``,
-       ``p_release_end``, ``p_session_bound``)
-     - ``test_req_o`` is low in IDLE, RELEASE is entered within T + TT + S +
-       17 cycles of REQUEST (the handshake limit, the test time and the CUT
-       reset), IDLE follows on the first edge after the settle at which the
-       acknowledge is seen low, and with a system that lowers ``test_ack_i``
-       in time a session ends within the bound of the specification's RESET
-       and RELEASE section
-   * - session window (``p_window_entry``, ``p_functional_outside``,
-       ``p_boot_release``)
-     - SETUP is entered only from REQUEST with ``test_req_o`` high and the
-       acknowledge seen high. From IDLE or REQUEST the CUT is never in test
-       mode, isolated or in reset, except in the hand-back after a reset of
-       jf_lbist, whose edges are checked
-
-A CUT pulse at edge t is taken as the clock gate's enable in cycle t - 1.
-The gate's latch itself is not modelled. ``p_session_bound`` sits in the
-harness, because it needs the system's timing. The testbench checks its two
-parts, ``p_request_to_release`` and ``p_release_end``, against whatever
-acknowledge the system model gives.
-
-.. list-table::
-   :header-rows: 1
-
-   * - task
-     - properties
-     - reach
-     - reset
-   * - ``prove``
-     - settle, signature, session window, ``p_idle_no_request``
-     - unbounded, k-induction at depth 20
-     - first step
-   * - ``reset``
-     - as ``prove``
-     - unbounded, k-induction at depth 20
-     - any step
-   * - ``bound``
-     - session end
-     - bounded, depth 72 from any IDLE state that the ``prove`` task allows
-     - none
-   * - ``boot``
-     - all, among them the hand-back edges after reset
-     - bounded, depth 40
-     - first step
-   * - ``cover``
-     - a timeout, an unload of the third pattern, an abort in TEST and a
-       session that passes
-     - cover, depth 80
-     - any step
-
-Every session starts in IDLE, and the longest session within the limits of
-the ``bound`` task lasts 69 cycles, so its depth of 72 covers every session
-whatever the state it starts from. The harness assumes:
-
-* every configuration field within the specification's range, and in the
-  ``bound`` task ``SHIFT_DIV`` 2 to 3, ``SE_SETTLE``, ``CAPTURE_PULSES``,
-  ``CHAIN_LEN`` and ``PATTERNS`` 1 to 2, ``PERIOD`` 0 to 12 and
-  ``QUIESCE_TIMEOUT`` 0 to 8;
-* configuration held from the cycle after IDLE is left until IDLE is entered
-  again, as the refusal of configuration writes while busy gives;
-* ``START``, ``ABORT``, the event clears, the configuration parity error and
-  the signature compare free on every cycle, and ``test_ack_i`` and
-  ``cut_scan_out_i`` free;
-* in the ``bound`` task only, a system whose acknowledge reaches the
-  synchronizer's first flops low no later than 2 edges after
-  ``test_req_o`` falls and stays low while the request is low;
-* no upset. That no state fault is seen is asserted.
-
-The register file is cut at its outputs, so its refusal rules, parity and
-lock are not part of the proof. Invariants of the sequencer (``p_seq_*`` in
-the harness) make the induction close; they read its phase and counts and
-are proved with the properties. In the testbench the properties stop at the
-first state fault until the next reset and say so in the test log, because
-a state fault may end a session or restart the hand-back outside the rules
-above.
-
-On the block's first version, which changed the CUT controls on the edge of
-a CUT pulse, the ``boot`` task fails ``p_settle`` and ``p_boot_release``
-at the hand-back after reset, where isolation fell with a pulse at edge 16,
-the ``prove`` task fails ``p_settle``, and so does the testbench's
-``session_pass``. Copies of the design with one-line faults (the MISR
-compacting in the first load, RELEASE left before the CUT's reset is
-released, test mode following the next state, no handshake timeout) fail
-``p_compact_only_unload``, ``p_functional_outside``, ``p_settle`` and
-``p_request_to_release``.
-
 Fault-injection campaign
 ========================
 
@@ -1705,8 +1591,8 @@ Tests
        ``INTFAULT`` and the outcome checked
    * - ``lb5_reset_states``, ``reset_mid_shift``, ``reset_mid_capture``
      - LB-5: ``rst_n`` in every state, every output's reset level, a CUT
-       pulse on every edge in reset, ``cut_iso_o`` falling at edge 16 and
-       ``cut_rst_n_o`` rising at edge 31, and a session after it
+       pulse on every edge in reset, ``cut_iso_o`` falling at edge 17 and
+       ``cut_rst_n_o`` rising at edge 32, and a session after it
    * - ``reset_first_cycle``
      - reset alone in IDLE, a read, a write and a START whose setup edge is
        edge 0, and a transfer cut by reset
@@ -1742,6 +1628,31 @@ Tests
      - 65,540 sessions aborted in REQUEST and then 65,540 refused STARTs,
        ``RUN_COUNT`` and ``MISSED_COUNT`` held at 0xFFFF (min build only,
        because the counters are 16 bits at every build)
+   * - ``vote_upsets``
+     - one copy of each voted group (gate enable, test mode, isolation, CUT
+       reset, scan enable, hand-back phase and count, sequencer phase)
+       flipped in IDLE, in every session state, around each control change
+       and in the hand-back after reset, 1,416 upsets a build: every pulse
+       and edge as the model predicts, each control changing once a session,
+       no internal fault
+   * - ``vote_stuck_copies``
+     - each copy forced to all zeros and all ones through IDLE, a checked
+       session and a reset of jf_lbist
+   * - ``clock_enable_upsets``
+     - ``u_seq.clk_en_q`` flipped with the gate on (no change) and off (one
+       pulse added or removed, FAIL in TEST, PASS elsewhere)
+   * - ``parity_lock_ctrl``, ``parity_irq_enable``, ``parity_apb_write``
+     - ``LOCK`` flipped either way and a ``CTRL`` write on the next edge,
+       ``IRQ_ENABLE`` flipped in every state, and the APB write flops
+       (data, word select, write enable, START and ABORT pulses and their
+       parity bits) flipped between setup and write, each with
+       ``CFG_PARITY``, ``error_o`` and its clears as specified
+   * - ``setup_first_cycle``
+     - an abort, a parity error and a state fault in the first cycle of
+       SETUP
+   * - ``state_code_7``
+     - the unused state code deposited with agreeing parity in IDLE,
+       REQUEST, mid-shift and mid-capture
    * - ``random_sessions``
      - random configurations, masks, system delays and faults, and sessions
        in which the system takes the acknowledge back after a random number
@@ -1782,17 +1693,17 @@ Results
      - result
      - measured by
    * - top-level tests
-     - 103 of 103 pass (34 tests on 3 builds, ``counters_saturate`` on min)
+     - 127 of 127 pass (43 tests at min, 42 at default and max)
      - ``make test``
    * - end-to-end tests
      - 4 of 4 pass
      - ``make test``
    * - signature against the model
-     - bit-exact in every session that reached COMPARE, of 247, 439 and 687
-       sessions started at min, default and max
+     - bit-exact in every session that reached COMPARE
      - ``make test``
    * - test time
-     - 0 cycles off the formula in every session that reached COMPARE
+     - 0 cycles off S + (P+1)LD + P(2S+C) + P + 3 in every session that
+       reached COMPARE
      - ``make test``
    * - periodic requests
      - 300 cycles apart at ``PERIOD`` 300, 0 deviation
@@ -1804,24 +1715,193 @@ Results
      - FAIL exactly where the model predicts detection (38 of 40, 35 of 40
        and 30 of 32 predicted detected at min, default and max)
      - ``lbist_detect_cut_faults``
+   * - single-copy upsets of the voted CUT controls
+     - 1,416 a build, none seen at a CUT port, none raising an internal
+       fault
+     - ``lbist_vote_upsets``
    * - fail_o and error_o to err_out_n_o
      - 6 FCU edges from the first sample
      - ``lbist_e2e_fail``, ``lbist_e2e_error``
 
-These figures come from one run of ``make test-lbist`` with seed 1. The same
-107 runs also passed with seeds 2 to 14, run outside ``make``, with other
-masks, faults and delays. ``FAIL_COUNT`` was not driven to saturation,
-because that takes 65,535 whole sessions.
+These figures come from one run of ``make test-lbist`` with seed 1. The
+upset, parity and state code tests also passed with seeds 2, 3 and 7, run
+outside ``make``. ``FAIL_COUNT`` was not driven to saturation, because that
+takes 65,535 whole sessions.
+
+The CUT-interface checker was also run against the first version of the
+RTL, which changed the CUT controls on the edge of the last pulse before a
+settle, and ``session_pass`` failed there on that rule.
 
 Mutants of jf_lbist
 -------------------
 
-``dv/mutants/lbist_mutants.tsv`` holds jf_lbist's 30 deliberate bugs, 15 in
-control logic and 15 in data, drawn with the same script from its own seed
-and committed before any run. Every unit's tests pass, so every row runs in
-``make mutants``, after jf_lsc's table. 27 are killed by the top-level tests
-or the data unit testbench. Row 17, the reset value of the period timer's
-enable, is proved equivalent by ``lbist_ctrl_timer.eqy``, which compares
-every register of the session control from reset. Rows 2 and 13 are waived
-with their reasons in the table, because an induction proof of row 2 did not
-close.
+``dv/mutants/lbist_mutants.tsv`` holds jf_lbist's deliberate bugs: 30 rows,
+15 in control logic and 15 in data, drawn with the same script from its own
+seed and committed before any run, and 7 rows drawn later from another seed
+over the voted copies, the voter and the changed lines of the controller,
+sequencer and register file. Every row runs in ``make mutants``, after
+jf_lsc's table. 34 are killed by the top-level tests or the data unit
+testbench and 3 are proved equivalent, none is waived. Row 17, the reset
+value of the period timer's enable, is proved by ``lbist_ctrl_timer.eqy``,
+which compares every register of the session control from reset. Row 2, a
+settle count's reset value, is proved by ``lbist_ctrl_count.eqy``, which
+compares the count only in SETUP and COMPARE, where it is read. Row 13, the
+read address capture, is proved by ``lbist_regs_read.eqy`` at the min build,
+with every register of the register file compared and the read word and its
+error flag only in a read's wait state. These two use the ``abc pdr`` engine,
+because k-induction does not close on a register compared in some states
+only. Rows whose statement the voted copies replaced were pointed at the
+statement that now does the same job, with the same change.
+
+Proofs of jf_lbist
+------------------
+
+``make formal`` also runs the tasks of ``dv/formal/lbist/jf_lbist.sby``, and
+``make formal-lbist`` runs them alone. The harness holds the whole jf_lbist
+at its min build (8 chains, ``CHAIN_LEN_W`` 6, ``PATTERN_W`` 8). The
+properties are written once, in ``dv/lbist/checkers/jf_lbist_props.sv``,
+which is bound to jf_lbist in every top-level and end-to-end test at the
+shipped sizes and read by the harness.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - rule of the interface specification
+   * - settle (``p_settle``)
+     - when ``cut_scan_en_o``, ``cut_test_mode_o`` or ``cut_iso_o`` changes
+       at edge E, no CUT pulse at edges E to E + ``SE_SETTLE``
+   * - signature (``p_clock_off``, ``p_sample_*``, ``p_compact_*``,
+       ``p_pattern_done_*``, ``p_rise_after_capture``)
+     - the CUT clock is off in SETUP and COMPARE, the scan-out register
+       samples on exactly the shift pulses of TEST, and the
+       MISR takes one word the edge after each shift pulse while
+       ``PATTERN_DONE`` is not 0 and none otherwise. ``PATTERN_DONE`` is 0 in
+       SETUP, steps by one only on a capture pulse and never passes
+       ``PATTERNS``, and scan enable rises in TEST only after a capture
+       pulse, so the first load is never compacted and every shift pulse of
+       an unload gives the MISR exactly one word
+   * - session end (``p_idle_no_request``, ``p_request_to_release``,
+       ``p_release_end``, ``p_session_bound``)
+     - ``test_req_o`` is low in IDLE, RELEASE is entered within T + TT + S +
+       17 cycles of REQUEST (the handshake limit, the test time and the CUT
+       reset), IDLE follows on the first edge after the settle at which the
+       acknowledge is seen low, and with a system that lowers ``test_ack_i``
+       in time a session ends within the bound of the specification's RESET
+       and RELEASE section
+   * - session window (``p_window_entry``, ``p_functional_outside``,
+       ``p_boot_release``)
+     - SETUP is entered only from REQUEST with ``test_req_o`` high and the
+       acknowledge seen high. From IDLE or REQUEST the CUT is never in test
+       mode, isolated or in reset, except in the hand-back after a reset of
+       jf_lbist, whose edges are checked
+
+A CUT pulse at edge t is taken as the clock gate's enable in cycle t - 1.
+The gate's latch itself is not modelled. ``p_session_bound`` sits in the
+harness, because it needs the system's timing. The testbench checks its two
+parts, ``p_request_to_release`` and ``p_release_end``, against whatever
+acknowledge the system model gives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - properties
+     - reach
+     - reset
+   * - ``prove``
+     - settle, signature, session window, ``p_idle_no_request``
+     - unbounded, k-induction at depth 20
+     - first step
+   * - ``reset``
+     - as ``prove``
+     - unbounded, k-induction at depth 20
+     - any step
+   * - ``bound``
+     - session end
+     - bounded, depth 72 from any IDLE state that the ``prove`` task allows
+     - none
+   * - ``boot``
+     - all, among them the hand-back edges after reset
+     - bounded, depth 40
+     - first step
+   * - ``cover``
+     - a timeout, an unload of the third pattern, an abort in TEST and a
+       session that passes
+     - cover, depth 80
+     - any step
+
+Every session starts in IDLE, and the longest session within the limits of
+the ``bound`` task lasts 69 cycles, so its depth of 72 covers every session
+whatever the state it starts from. The harness assumes:
+
+* every configuration field within the specification's range, and in the
+  ``bound`` task ``SHIFT_DIV`` 2 to 3, ``SE_SETTLE``, ``CAPTURE_PULSES``,
+  ``CHAIN_LEN`` and ``PATTERNS`` 1 to 2, ``PERIOD`` 0 to 12 and
+  ``QUIESCE_TIMEOUT`` 0 to 8;
+* configuration held from the cycle after IDLE is left until IDLE is entered
+  again, as the refusal of configuration writes while busy gives;
+* ``START``, ``ABORT``, the event clears, the configuration parity error and
+  the signature compare free on every cycle, and ``test_ack_i`` and
+  ``cut_scan_out_i`` free;
+* in the ``bound`` task only, a system whose acknowledge reaches the
+  synchronizer's first flops low no later than 2 edges after
+  ``test_req_o`` falls and stays low while the request is low;
+* no upset. That no state fault is seen is asserted.
+
+The register file is cut at its outputs, so its refusal rules, parity and
+lock are not part of the proof. Invariants of the sequencer (``p_seq_*`` in
+the harness) make the induction close; they read its phase and counts and
+are proved with the properties. In the testbench the properties stop at the
+first state fault until the next reset and say so in the test log, because
+a state fault may end a session or restart the hand-back outside the rules
+above.
+
+On the block's first version, which changed the CUT controls on the edge of
+a CUT pulse, the ``boot`` task fails ``p_settle`` and ``p_boot_release``
+at the hand-back after reset, where isolation fell with a pulse at edge 16,
+the ``prove`` task fails ``p_settle``, and so does the testbench's
+``session_pass``. Copies of the design with one-line faults (the MISR
+compacting in the first load, RELEASE left before the CUT's reset is
+released, test mode following the next state, no handshake timeout) fail
+``p_compact_only_unload``, ``p_functional_outside``, ``p_settle`` and
+``p_request_to_release``.
+
+Coverage of jf_lbist
+--------------------
+
+``make coverage`` counts jf_lbist from the runs of ``make test`` at the min
+and default builds, every test of ``dv/lbist/tests.list``, with the same
+flags and report as the other blocks (``make coverage-lbist`` runs it alone).
+One branch point is excluded in ``dv/coverage/lbist_exclusions.list``: the
+default of the APB transfer case, whose four codes each have their own item.
+The cover points are in ``dv/lbist/checkers/jf_lbist_cover.sv``. Beside the
+test plan's (every state and outcome, an abort in each state, every
+``CAPTURE_PULSES`` value, a masked chain, a missed periodic start, a timeout
+and each internal fault), they count one copy outvoted in each of the 8
+voted groups and an upset of each new parity source, because Verilator
+counts no line or branch in the continuous assignments of the copies and
+voters. ``state_code_7`` deposits the unused state code with agreeing parity
+in IDLE, REQUEST, mid-shift and mid-capture, which no other test reaches.
+The result is 91 of 91 lines, 130 of 130 branches and 62 of 62 cover points.
+Counted once with the max build too, the 64-chain words and MISR add 1 line
+and 6 branches, all hit.
+
+Synthesis and layout of jf_lbist
+--------------------------------
+
+``make synth-lbist`` and ``make pnr-lbist`` run the default build from
+``syn/lbist/config.mk`` and ``syn/lbist/constraints.sdc`` with
+``OPENROAD_CLKGATE`` defined, so ``jf_clock_gate`` maps to the platform's
+ICGx1 cell. The checks fail unless exactly one gate cell drives
+``cut_clk_o``, every voted group has its three copies at their width, and
+every voter bit is one majority cell. ``cut_clk_o`` is a generated clock on
+the gate cell's output. The scan-out path is a two-cycle path, the scan-in
+path keeps one cycle with its hold moved one edge earlier, and test mode,
+scan enable and isolation are false paths, each with its reason in the SDC.
+``cut_clk_o`` is also timed as data from ``clk`` in a group of its own, with
+a delay limit of 250 ps that the SDC sets. On the final RTL, synthesis gave
++379.1 ps setup slack at WC and +23.8 ps hold slack at BC with an ideal
+clock, and the layout routed every net with no router violation, +129.9 ps
+setup slack at WC (+358.8 ps on the logic alone) and +32.8 ps hold slack at
+BC.

@@ -115,8 +115,9 @@ jf_lbist:
   capture pulses on consecutive cycles. No CUT pulse comes within
   `SE_SETTLE` (1 to 15) cycles of a change of scan enable, test mode or
   isolation.
-- Test time of exactly S + (P+1)LD + P(2S+C) + 2 cycles from SETUP to the
-  outcome.
+- Test time of exactly S + (P+1)LD + P(2S+C) + P + 3 cycles from SETUP to
+  the outcome. Scan enable, test mode and isolation change only on a cycle
+  with the CUT clock gated off.
 - A four-phase request for the CUT through two-chain synchronizers, with a
   quiesce timeout over both waits, abort by software or by the acknowledge
   falling, and a hand-back that resets the CUT with its clock running and
@@ -126,6 +127,10 @@ jf_lbist:
 - Held fault levels `fail_o`, `timeout_o` and `error_o` for Jackfish-FCU, and
   internal faults from configuration parity, state parity and the
   acknowledge and reset synchronizers.
+- Every CUT control flop (gate enable, test mode, isolation, CUT reset,
+  scan enable and the hand-back and sequencer phases) is three copies kept
+  apart in synthesis, each reloaded from a majority cell, so one upset never
+  reaches the CUT.
 
 ## Documents
 
@@ -158,11 +163,11 @@ eqy with bitwuzla, a C compiler and Python 3. The CI wall time is recorded in
 | `make lint` | Verilator `-Wall` and slang on the min, default and max builds of the three blocks |
 | `make elab` | Yosys elaboration of the three blocks, no latch (but the clock gate's in jf_lbist), loop, undriven or multiply driven net |
 | `make test` | top-level tests of the three blocks on three builds each, jf_lsc and jf_lbist with Jackfish-FCU end to end, the log, rollback, jf_lsc bus and jf_lbist data unit testbenches, the register header checks and the phase table check |
-| `make coverage` | line, branch and cover point coverage of Jackfish-FCU and jf_lsc in the runs of `make test` |
-| `make formal` | SymbiYosys proofs of Jackfish-FCU's core, rollback, log, input and policy units and of jf_lsc's bus unit, recovery control and safe state at small sizes |
+| `make coverage` | line, branch and cover point coverage of each of the three blocks in the runs of `make test` (`make coverage-lbist` runs jf_lbist's alone) |
+| `make formal` | SymbiYosys proofs of Jackfish-FCU's core, rollback, log, input and policy units, of jf_lsc's bus unit, recovery control and safe state, and of jf_lbist's CUT timing, MISR step, CUT window and session bound, at small sizes (`make formal-lbist` runs jf_lbist's alone) |
 | `make mutants` | the deliberate one-line bugs of each block (`dv/mutants/mutants.tsv`, `dv/mutants/lsc_mutants.tsv`, `dv/mutants/lbist_mutants.tsv`), each against its test or eqy proof |
-| `make synth` | `synth-fcu` and `synth-lsc`: ASAP7 synthesis of each block's default build, area per unit and worst paths (outside CI) |
-| `make pnr` | `pnr-fcu`, layout of Jackfish-FCU at 32 lines, 8 pairs and log depth 32, or at the min build with `PARAMS_pnr="NUM_FAULTS=16 NUM_PAIRS=1 LOG_DEPTH=8"`, and `pnr-lsc`, layout of jf_lsc's default build (outside CI) |
+| `make synth` | `synth-fcu`, `synth-lsc` and `synth-lbist`: ASAP7 synthesis of each block's default build, area per unit, worst paths and the checks that kept copies, voters and jf_lbist's clock gate cell survive (outside CI) |
+| `make pnr` | `pnr-fcu`, layout of Jackfish-FCU at 32 lines, 8 pairs and log depth 32, or at the min build with `PARAMS_pnr="NUM_FAULTS=16 NUM_PAIRS=1 LOG_DEPTH=8"`, and `pnr-lsc` and `pnr-lbist`, layout of jf_lsc's and jf_lbist's default builds, each from its own configuration and SDC (outside CI) |
 | `make gl-test`, `make gl-reset` | `fatal_latency_l0` on the synthesized netlist of the layout build, and that netlist leaving reset from X in Icarus (outside CI) |
 | `make campaign`, `make campaign-long` | 2,000 area-weighted single upsets on Jackfish-FCU's default build, upset durations Weibull with shape 0.8 and a scale of one and four clock periods (outside CI) |
 | `make campaign-lsc` | 2,000 area-weighted single upsets on jf_lsc's default build running a program, durations Weibull with shape 0.8 and a scale of one 800 MHz period (outside CI) |
@@ -219,14 +224,18 @@ jf_lbist:
 | target | required | measured | source |
 | --- | --- | --- | --- |
 | signature | bit-exact with the reference model at every build | bit-exact in every session that reached COMPARE, over `SHIFT_DIV` 2, 7 and 16, `SE_SETTLE` 1, 4 and 15, `CAPTURE_PULSES` 1 to 4, `PATTERNS` 1 and 150, `CHAIN_LEN` 1, 2, 5 and the build's largest (63, 1,023 and 4,095), and several masks | `make test`, `lbist_signature_*`, `lbist_chain_len_max` |
-| test time | the specification's formula, zero deviation | 0 cycles off S + (P+1)LD + P(2S+C) + 2 in every session that reached COMPARE | `make test` |
-| shift and capture timing | one shift pulse every `SHIFT_DIV` cycles, capture pulses on consecutive cycles, no pulse within `SE_SETTLE` cycles of a control change | every CUT pulse and scan enable edge on the specified edge, and no violation of the CUT-interface checker, in every test | `make test` |
+| test time | the specification's formula, zero deviation | 0 cycles off S + (P+1)LD + P(2S+C) + P + 3 in every session that reached COMPARE | `make test` |
+| shift and capture timing | one shift pulse every `SHIFT_DIV` cycles, capture pulses on consecutive cycles, controls changed only with the clock gated off and no pulse within `SE_SETTLE` cycles of a change | every CUT pulse and scan enable edge on the specified edge, and no violation of the CUT-interface checker, in every test | `make test` |
+| upsets of the CUT control flops | none reaches the CUT | 1,416 single-copy upsets a build over all 8 voted groups, in every state and around each control change, and each copy stuck at 0 and 1: no change at any CUT port | `make test`, `lbist_vote_upsets`, `lbist_vote_stuck_copies` |
 | periodic requests | exactly `PERIOD` cycles apart | 300 cycles apart at `PERIOD` 300, zero deviation | `make test`, `lbist_periodic` |
 | detection of CUT faults | FAIL exactly for the stuck-at faults the model predicts as detected | FAIL for each of them (38 of 40, 35 of 40 and 30 of 32 faults at min, default and max) and PASS for the rest | `make test`, `lbist_detect_cut_faults` |
 | detection of scan path faults | FAIL for every stuck-at fault on a scan-in, scan-out or chain link | 64 of 64, 256 of 256 and 512 of 512 | `make test`, `lbist_detect_scan_paths` |
 | last flop of a chain at `CHAIN_LEN` 1 and 2 | observed | FAIL for a stuck-at fault on it and on a net seen only by it | `make test`, `lbist_lb1_last_flop` |
 | functional transparency | outside a session the CUT clock pulses every cycle and every CUT control is functional | held in every test by the CUT-interface checker | `make test`, `lbist_transparency` |
 | end to end with Jackfish-FCU | a failing session reaches `err_out_n_o`, a passing one raises nothing | `fail_o` and `error_o` pull the pin low 6 FCU cycles after their first synchronizer flop, and a passing session raises nothing | `make test`, `lbist_e2e_*` |
-| mutants killed or proved equivalent | 30 | 30 of 30: 27 killed by their tests, 1 proved equivalent with eqy, 2 waived with their reasons | `make mutants` |
-| line and branch coverage | 90% each | not counted yet | |
-| clock, default build, slow corner | 800 MHz | not measured, jf_lbist has no synthesis configuration yet | |
+| mutants killed or proved equivalent | 30, at most 2 waived | 37 of 37 (30 drawn first, 7 for the voted copies and the new timing): 34 killed by their tests, 3 proved equivalent with eqy, none waived | `make mutants` |
+| line and branch coverage of jf_lbist's `rtl/` | 90% each | 100.0% of lines (91 of 91), 100.0% of branches (130 of 130, 1 point excluded with its reason), 62 of 62 cover points, min and default builds | `make coverage` |
+| proofs | | 5 of 5 of jf_lbist's tasks pass: no CUT pulse within `SE_SETTLE` cycles of a control change, one MISR step per unload pulse and none in the first load, and the CUT window, by k-induction, the session-end bound bounded at depth 72 within small limits, at the min build | `make formal` |
+| clock, default build, slow corner | 800 MHz | worst setup slack +379.1 ps at WC and hold slack +23.8 ps at BC, ideal clock, before placement, one clock gate cell driving `cut_clk_o` and every voted copy kept | `make synth` (`synth-lbist`) |
+| size, default build | | 4,031 cells, 661 flops, 584.0 um2 (synthesized with `-noabc`) | `make synth` (`synth-lbist`) |
+| layout, default build | every net routed, no DRC, no negative slack at WC and BC | every net routed, 0 router DRC violations, worst setup slack +129.9 ps at WC and +143.9 ps at BC, worst hold slack +32.8 ps at BC and +17.4 ps at WC, 4,886 cells (without fill), 650 um2, 45% utilization | `make pnr` (`pnr-lbist`) |
