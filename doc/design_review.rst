@@ -474,6 +474,84 @@ close.
      - ``reset_pulse``, ``reset_sync_release``, ``reset_sync_chains`` (a
        chain flop forced low for 1, 2 and 5 cycles)
 
+Rows LSC-9 to LSC-12 close the flop groups that the amendments left without
+a class. LSC-13 and LSC-14 record a case that ``make campaign-lsc`` found and
+one that a test found after the amendments. These rows have not had a review
+of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - LSC-9
+     - An upset of the restore step or the read address during RESTORE
+       skips or repeats a beat, and both cores restart from the same wrong
+       state, which the compare cannot see. An upset of the scrub flags or
+       the owed count writes a word back to the wrong place or miscounts
+       corrections.
+     - high
+     - The safe state's control keeps an inverted copy, checked every edge
+       as ``RESTORE_PARITY``. RESTORE ends from the PC beat's flag, which the
+       beat parity covers, so a restore that would end on the edge of the
+       error enters FAILED. A word read or an owed correction is not judged
+       while the group disagrees with its copy.
+     - ``safe_control_fatal``, ``restore_parity_fatal``, ``restore_time``
+   * - LSC-10
+     - An upset of the ``CTRL`` command flop or start pulse starts the pair
+       from STOPPED without a write. An upset of the self-test step or result
+       reports a PASS for a test that did not run.
+     - high
+     - Each command flop and pulse has an inverted copy and acts only while
+       the two agree. The self-test sequencer has an inverted copy and
+       reports only while it agrees. Both are checked every edge as
+       ``CONFIG_PARITY``.
+     - ``command_flop_fatal``, ``selftest_control_fatal``,
+       ``selftest_pass``, ``selftest_fail``
+   * - LSC-11
+     - An upset of the APB word select or read data answers a read with a
+       wrong value, and an upset of the captured write data or word select
+       writes a register that software did not write.
+     - medium
+     - The transfer, response and write flops carry a parity bit each. A
+       response that fails ends with ``pslverr`` and no data, and a write
+       whose flops fail writes nothing. ``CONFIG_PARITY`` every edge.
+     - ``apb_flop_fatal``, ``registers``, ``register_rules``
+   * - LSC-12
+     - An upset of the write response error flag or of the flags behind the
+       check sets ``BUS_ERROR`` or a wrong ``SYNDROME`` with no report.
+     - low
+     - The flag keeps an inverted copy in ``QUEUE_CONTROL`` and sets
+       ``BUS_ERROR`` only while the two agree. The flags behind the check
+       join the status copies in ``CONFIG_PARITY``.
+     - ``write_error_fatal``, ``flags_behind_fatal``
+   * - LSC-13
+     - An upset of the port register's address or data while the system
+       accepts the request sends a wrong access, because the register is
+       checked on the edge after. Five runs of ``make campaign-lsc`` did so.
+       A normal read whose buffer entry is upset reaches the system too.
+     - high
+     - ``sys_req_valid_o`` is gated by the register's parity in the same
+       cycle, on an output with 70% of the period left. The parity is carried
+       from the entry that loads the register, so a bad buffer entry also
+       fails the port check.
+     - ``port_upset_accepted``, ``port_parity_fatal``,
+       ``request_read_held``, ``request_parity_fatal``
+   * - LSC-14
+     - An upset of the freeze flag in STOPPED sets the ``MISMATCH`` event,
+       counts a mismatch and captures a syndrome one edge before FAILED, and
+       the specification does not say whether it may.
+     - low
+     - The freeze flag has an inverted copy and acts only while the two
+       agree. The specification states that an upset of a checked flop sets
+       no event before FAILED, and lists what it can still do.
+     - ``control_flop_fatal``, ``freeze_copy_fatal``,
+       ``control_outputs_fatal``
+
 Logic BIST controller
 =====================
 

@@ -276,7 +276,9 @@ and ``c_``.
 Every output comes straight from a flop except ``m_rsp_valid_o``,
 ``m_rsp_data_o`` and ``m_rsp_error_o``, which pass a system read response to M
 in the cycle it arrives, and ``m_restore_*`` and ``c_restore_*``, which are
-driven by the same flops.
+driven by the same flops. Three outputs also pass through the check of the
+flops that drive them: ``sys_req_valid_o`` (see `System port`_), and
+``pslverr`` and ``prdata`` (see `APB transfers`_).
 
 Reset
 =====
@@ -471,7 +473,19 @@ System port
 -----------
 
 ``sys_req_*`` come from one request register. A request stays on the port,
-unchanged, until ``sys_req_ready_i`` is 1 at an edge. The register is free at
+unchanged, until ``sys_req_ready_i`` is 1 at an edge. ``sys_req_valid_o`` is
+the register's valid bit gated by the register's parity check of the same
+cycle, so it is 0 in every cycle in which the register (valid, direction,
+address, data, strobes and parity bit) fails the check. The system then sees
+no request, while the block still counts the request as taken when
+``sys_req_ready_i`` is 1. ``PORT_PARITY`` is recorded and FAILED entered on
+the edge after such a cycle. An upset of the register therefore never reaches
+the system, and a request lost this way is followed by FAILED. The parity bit
+is carried from the entry that loads the register, the store queue entry of a
+write or the request buffer entry of a read. A normal read whose buffer entry
+fails its parity (``REQUEST_PARITY``, see `Fatal causes`_) therefore also
+fails the port check in every cycle it is on the port, and ``PORT_PARITY`` is
+recorded one edge after ``REQUEST_PARITY``. The register is free at
 an edge at which it is empty or its request is accepted, and it then takes at
 most one new request. A write at the store queue head may issue when it is
 checked, released and its parity is good. At a free edge E:
@@ -749,8 +763,10 @@ recorded on edge ``t + 2``.
      - 25
      - store queue valid bits, read and write pointers, entry count, check
        and release counts, the passed-over mark of the head write and the
-       drained flag, with an inverted copy of the group
-     - every edge
+       drained flag, with an inverted copy of the group, and the write
+       response error flag with an inverted copy of its own
+     - every edge. A write response error sets ``BUS_ERROR`` only while the
+       flag and its copy agree
    * - 6
      - ``REQUEST_PARITY``
      - 26
@@ -761,13 +777,16 @@ recorded on edge ``t + 2``.
      - the control every edge. An entry at the buffer head at edge E when it
        leaves the buffer on E or is a device read waiting for nothing but
        its parity (checked, queue empty, port register empty, no read
-       outstanding). A device read whose entry fails does not issue
+       outstanding). A device read whose entry fails does not issue, and a
+       normal read whose entry fails is held from the system (see `System
+       port`_)
    * - 7
      - ``PORT_PARITY``
      - 27
      - system port register (valid, direction, address, data, strobes), one
-       parity bit
-     - every edge
+       parity bit carried from the entry that loads it
+     - every edge, and in the cycle the register drives the port (see
+       `System port`_)
    * - 8
      - ``READ_PARITY``
      - 28
@@ -783,27 +802,119 @@ recorded on edge ``t + 2``.
        bit over ``CTRL.SCRUB_EN`` and ``IRQ_ENABLE``, and an inverted copy
        of every status register (``SYNDROME``, ``MISMATCH_CYCLE``,
        ``MISMATCH_COUNT``, ``ECC_CORRECTED``, ``BUS_ERROR``, the self-test
-       result, ``IRQ_STATUS``, the cycle counter and its latch) and of the
-       interrupt flops
-     - every edge
+       result, ``IRQ_STATUS``, the cycle counter and its latch, the group
+       flags behind the check) and of the interrupt flops. The APB flops:
+       the transfer flops (transfer state, read word select, read error
+       flag), the response flops (``pready``, ``pslverr``, ``prdata``) and
+       the write flops (pending write, word select, data), one parity bit
+       each, and the ``CTRL`` and ``SELFTEST`` command flops and start
+       pulses, with an inverted copy each. The self-test sequencer (busy
+       flag, step, result) with an inverted copy of the group
+     - every edge. A start pulse acts only while it and its copy agree, and
+       the self-test ends and reports its result only while the sequencer
+       and its copy agree. See `APB transfers`_ for the APB flops
    * - 10
      - ``RESTORE_PARITY``
      - 30
-     - restore beat register (valid, PC flag, index, data), one parity bit
-     - every edge, but recorded and FAILED entered on edge E itself, so a
-       restore that ends on E enters FAILED instead of RUN or ACKED and the
-       cores never run on a bad beat
+     - restore beat register (valid, PC flag, index, data), one parity bit.
+       The safe state's control: restore step, scrub pointer, read flags
+       (read, scrub read, restore read, zero word, stale) and read address,
+       initialized flag and the count of corrections owed, with an inverted
+       copy of the group
+     - the beat register every edge, but recorded and FAILED entered on edge
+       E itself. RESTORE ends on the edge after the PC beat is loaded, so a
+       restore that would end on E enters FAILED instead of RUN or ACKED and
+       the cores never run on a bad beat. The control group every edge.
+       While the group and its copy disagree, no owed correction is reported
+       and a word read is not decoded for a correction or ``ECC``
    * - 11
      - ``CONTROL_PARITY``
      - 31
      - the recovery controller's run, stop, restore, freeze, pending,
        ``mismatch_o``, ``fatal_o`` and ``rb_ack_o`` flops and the recorded
-       causes, one parity bit
-     - every edge
+       causes, one parity bit, and an inverted copy of the freeze flag
+     - every edge. The freeze flag counts and captures a mismatch and sets
+       the ``MISMATCH`` event only while it and its copy agree
 
 Every parity bit and copy is loaded with the value its group takes on the
 same edge, so no fault-free sequence raises a cause. Two causes on
 one edge set both bits.
+
+Upsets before FAILED
+--------------------
+
+An upset of a flop checked every edge, after edge t, is recorded and FAILED
+entered on edge ``t + 2``. Until then it sets no interrupt event, counts
+nothing, captures no syndrome, issues no ``CTRL`` or ``SELFTEST`` start and
+writes no register, because every flop that does so acts only while its copy
+or parity agrees. What such an upset can still do before ``t + 2``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - flops
+     - effect before FAILED
+   * - ``mismatch_o``, ``fatal_o`` and ``rb_ack_o`` flops
+     - the output is inverted from cycle t. ``fatal_o`` stays high, and
+       ``mismatch_o`` set in FROZEN stays high until ``t + 2``
+   * - pending flag
+     - set in FROZEN, ``mismatch_o`` rises on ``t + 1``
+   * - run, stop and restore flops
+     - ``m_run_o`` is inverted in cycle t, and a run flop set outside RUN
+       keeps ``m_run_o`` high until the stop on ``t + 2``. A stop flop set
+       acts as a stop on ``t + 1``. A restore flop set reads safe-state word
+       0 on ``t + 1`` in place of a scrub read (during a start-up pass it
+       writes zero into word 0), and one cleared in RESTORE drops the beat of
+       ``t + 1``
+   * - freeze flag or its copy
+     - none. A mismatch checked on t whose flag or copy is upset is not
+       counted or captured and sets no event
+   * - recorded causes
+     - the ``STATUS`` bit reads inverted from cycle t
+   * - safe state's control
+     - a restore beat with a wrong index or data on ``t + 1``, or, during a
+       start-up pass, zero written into another word. Because a restore that
+       would end on ``t + 2`` enters FAILED instead, the cores never run on
+       it
+   * - command flops and start pulses, or their copies
+     - none
+   * - self-test sequencer
+     - ``SELFTEST.BUSY`` reads the upset busy flag, and patterns are loaded
+       into the compare input. The cycles they displace are never committed,
+       because the state is FAILED before they are checked
+   * - system port register, or the buffer entry of a normal read
+     - ``sys_req_valid_o`` is 0 (see `System port`_)
+   * - APB transfer, response and write flops
+     - the transfer in progress can end with ``pslverr`` or one cycle late.
+       A write whose ``pready`` an upset lowers in its response cycle is
+       taken again as a new transfer and written again on ``t + 2``. A read
+       whose word select an upset turns into ``CYCLE_LO`` latches the upper
+       half of the cycle counter
+   * - configuration and status registers, each with its copy or parity
+     - the register reads the upset value and acts with it, for example an
+       ``IRQ_ENABLE`` bit on ``irq_o`` from ``t + 1``. An upset device region
+       classifies the requests accepted from ``t + 1`` on
+
+A copy or parity bit is reloaded from the next-state value of its group, so
+from ``t + 1`` the upset value runs on as if it were the group's own, and
+FAILED does not stop it. After FAILED:
+
+* a self-test sequencer whose busy flag or step was upset runs on, and
+  ``SELFTEST`` and the ``SELFTEST_DONE`` event are not specified from
+  ``t + 2`` on;
+* corrections that an upset of the owed count added are counted in
+  ``ECC_CORRECTED``, one per edge from ``t + 2``, with their events, and
+  corrections it removed are not counted;
+* a write response error flag set by an upset is reloaded on ``t + 1`` and
+  sets nothing;
+* a read whose transfer state was upset in its wait cycle ends one cycle late
+  (state read as idle) or two cycles late (state read as the data cycle),
+  with the data of the register and no error. A read whose word select, error
+  flag or transfer parity was upset ends in cycle ``S + 1`` with ``pslverr``
+  and ``prdata`` 0;
+* a request that the port register lost is not sent again, and the register
+  takes the next request on the edge it counts the lost one as taken.
+  Released writes keep issuing in FAILED.
 
 Covered by the compare
 ----------------------
@@ -862,6 +973,14 @@ is in progress. A write completes at edge ``W = S + 1`` with ``pready`` high
 in cycle S, and takes effect at W. A read has one wait state: ``pready`` is
 high in cycle ``S + 1``, when ``prdata`` and ``pslverr`` hold the response,
 and the read value is the register state at ``[S]``.
+
+The response flops (``pready``, ``pslverr``, ``prdata``) carry a parity bit.
+In a cycle in which they fail it, ``pslverr`` is 1 and ``prdata`` is 0, so a
+response that an upset changed ends with an error rather than wrong data.
+A read whose transfer flops (transfer state, word select, error flag) fail
+their parity in its wait cycle gets the same error response. A write takes
+effect at W only when the write flops (pending write, word select, data)
+pass their parity at W, so an upset of them writes nothing.
 
 A write is rejected with ``pslverr``, and changes nothing, when the address is
 unmapped or not word aligned, the register is read-only, ``pstrb`` is not
@@ -1093,3 +1212,30 @@ Tests may force or deposit these flops, named relative to jf_lsc:
    * - ``u_ckpt.restore_valid_q``, ``restore_pc_q``, ``restore_idx_q``,
        ``restore_data_q``, ``restore_parity_q``
      - restore beat register and its parity
+   * - ``u_ckpt.step_q``, ``scrub_ptr_q``, ``read_valid_q``,
+       ``read_scrub_q``, ``read_beat_q``, ``read_zero_q``, ``read_addr_q``,
+       ``read_stale_q``, ``initialized_q``, ``owed_q``,
+       ``control_copy_n_q``
+     - the safe state's control and its inverted copy, which holds the same
+       fields in that order from the most significant bit
+   * - ``u_ctrl.freeze_mismatch_n_q``
+     - inverted copy of the freeze flag
+   * - ``u_bus.bus_error_q``, ``u_bus.bus_error_n_q``
+     - write response error flag and its inverted copy
+   * - ``u_cmp.busy_q``, ``step_q``, ``pass_q``, ``selftest_copy_n_q``
+     - self-test sequencer and its inverted copy, in that order from the
+       most significant bit
+   * - ``u_regs.xfer_q``, ``rd_word_q``, ``read_bad_q``,
+       ``xfer_parity_q``
+     - APB transfer flops and their parity
+   * - ``u_regs.pready_q``, ``pslverr_q``, ``prdata_q``,
+       ``response_parity_q``
+     - APB response flops and their parity
+   * - ``u_regs.wr_q``, ``wr_word_q``, ``wr_data_q``, ``write_parity_q``
+     - APB write flops and their parity
+   * - ``u_regs.cmd_start_q``, ``cmd_selftest_q``, ``start_q``,
+       ``selftest_start_q`` and ``u_regs.<flop>_n_q`` for each
+     - ``CTRL`` and ``SELFTEST`` command flops, start pulses and their
+       inverted copies
+   * - ``u_regs.flags_behind_q``, ``flags_behind_n_q``
+     - group flags behind the check and their inverted copy

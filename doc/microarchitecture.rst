@@ -551,11 +551,21 @@ number kept in the queue and the request buffer.
 System port and read tracker
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``sys_req_*`` come from one register. It is loaded when it is empty or accepted
-on the same edge, by a cleared write that was passed over before, then a
-normal read leaving the request buffer, then any cleared write. A device read
-loads it only when it is empty and the queue is empty. A read loads zero data
-and strobes.
+``sys_req_*`` come from one register. Its parity bit is not computed from
+the register's next value but carried from the entry that loads it, the
+inverse of the store queue slot's bit for a write and, for a read, the request
+buffer entry's bit corrected for the data, strobes and device flag that the
+register does not take. The parity tree then stays off the queue's read
+multiplexer, and an entry upset before the port also fails the port check.
+The parity is checked by the registered check that raises ``PORT_PARITY`` and
+by the same tree in the cycle the register drives the port, where a failure
+holds ``sys_req_valid_o`` low. That gate sits on an output with 70% of the
+period left and costs no cycle.
+
+The register is loaded when it is empty or accepted on the same edge, by a
+cleared write that was passed over before, then a normal read leaving the
+request buffer, then any cleared write. A device read loads it only when it is
+empty and the queue is empty. A read loads zero data and strobes.
 
 Reads go first because a read that waits keeps the request buffer full, so
 ``m_req_ready_o`` falls and M loses a cycle, while a cleared write that waits
@@ -645,8 +655,10 @@ with two flipped bits raises ``ECC``.
 The restore streamer counts steps with a 7-bit counter that is 0 on entry
 to RESTORE. It reads word k on step k, and the beat register (valid, PC flag,
 index, data) is loaded one edge after the read data, so word k reaches both
-cores on edge ``R + 2 + k``. The PC beat follows on ``R + SW + 2``, and a done
-flop set on the same edge ends RESTORE on ``R + SW + 3``. Restore reads are
+cores on edge ``R + 2 + k``. The PC beat follows on ``R + SW + 2``, and its PC
+flag ends RESTORE on ``R + SW + 3``. A separate done flop would be merged with
+the PC flag in synthesis, and reading the flag keeps the end of RESTORE under
+the beat parity. Restore reads are
 corrected and counted but not written back. The start-up pass reads nothing.
 It writes the zero code into each word as it sends 0, sends ``BOOT_PC`` as the
 PC, and sets the initialized flag as the pass ends.
@@ -677,7 +689,8 @@ checked in RUN and drives the syndrome capture and the count. A pending flag,
 set with it unless ``rb_req_i`` was also seen on X, raises ``mismatch_o`` on
 ``X + 1`` if the state is still FROZEN, and ``mismatch_o`` stays high only
 while the state is FROZEN. ``fatal_o`` and ``rb_ack_o`` are flops set from the
-next state.
+next state. The freeze flag has an inverted copy, and the register file sees
+the AND of the two, so an upset of either counts and captures nothing.
 
 ``rb_req_i`` (bit 0) and ``pair_isolate_i`` (bit 1) pass through one
 ``jf_ack_sync`` of width 2, as the acknowledges of Jackfish-FCU do. Each line
@@ -700,7 +713,13 @@ on S, and the read data register is loaded on ``S + 1`` from the state at
 
 The ``CTRL`` and ``SELFTEST`` starts are decoded into command flops on S and
 become one-cycle start pulses on ``S + 1``. A self-test start is refused while
-a ``CTRL`` start is still pending.
+a ``CTRL`` start is still pending. Each command flop and pulse has an inverted
+copy, and the AND of the flop and its copy is what acts. The transfer flops,
+the response flops and the write flops carry one parity bit each. The
+response parity is loaded inverted when the transfer flops fail theirs, so a
+read decoded from a bad word select ends with ``pslverr``. ``pslverr`` and
+``prdata`` are gated by the response parity on the way out, and the register
+write enables by the write parity.
 
 The syndrome is captured on ``X + 1`` from the freeze flag and from a copy of
 the group flags delayed by one cycle, which are the flags behind the check on
@@ -718,8 +737,7 @@ Protection
 Every flop group of ``jf_lsc`` is in one of three classes. A group covered by
 the compare turns an upset into a failed check of some cycle, so the pair
 rolls back. A checked group carries parity, a copy or SECDED, and an error is
-a fatal cause. A masked group is rewritten before it is used. Groups marked
-open below have none of the three yet and are listed as a known issue.
+a fatal cause. A masked group is rewritten before it is used.
 
 Parity bits and inverted copies of the checked groups are loaded from the
 next-state value and checked behind the register on every edge, except the
@@ -727,14 +745,27 @@ request buffer entries, which are checked as they leave the buffer and before
 a device read issues. The store queue control and the request buffer control
 keep an inverted copy instead of a parity bit, because a parity tree behind
 their next-state logic missed the 1.25 ns cycle by up to 95 ps in ``make
-synth-lsc``. With the copies the default build meets it with 17.5 ps of setup
-slack at the slow corner, the port register's parity being the worst path.
+synth-lsc``. With the copies the default build meets it with 90.4 ps of setup
+slack at the slow corner in ``make synth-lsc``, and the worst path runs from
+the check register through the commit into a safe-state word. The path from a
+request buffer entry through its parity check and the pop into the drained
+flop is kept short because the buffer applies the pop last in its empty flag.
 Each check ends in an error flop, so the fatal cause is recorded one edge
 after the check. Two checks feed the controller without an error flop: the
 reset chain comparison, which is two gates, and the restore beat parity,
 which must stop the restart on the edge that would otherwise start the cores.
 No parity tree is registered in an extra stage. The widest is the read
 tracker's at 80 bits behind the replay data multiplexer.
+
+Where an upset could act in the cycle before its error flop is set, the check
+is also applied where the value is used. The port register's parity holds
+``sys_req_valid_o`` low, the APB response parity forces ``pslverr``, the APB
+write parity blocks the register write, and the freeze flag, the command
+flops and start pulses, the write response error flag, the safe state's
+control (for the owed corrections and the decode of a word read) and the
+self-test sequencer act only while they agree with their inverted copies.
+An upset of these groups therefore sets no event and starts nothing before
+FAILED.
 
 A passed-over write keeps its mark in ``write_first_q``, which blocks every
 normal read from the port until the write has issued. The mark comes from a
@@ -807,15 +838,16 @@ synthesis merges a flop with an identical copy even when it carries ``keep``.
    * - ``jf_lsc_cmp``
      - clean flag of the check
      - 1, 1, 1
-     - masked or compare
-     - masked when set, because the pair froze on that edge. When cleared, a
-       mismatch.
+     - compare
+     - a mismatch when cleared. When set it is masked, because the pair froze
+       on that edge and the check does not commit.
    * - ``jf_lsc_cmp``
-     - self-test busy flag, step and result
-     - 8, 8, 8
-     - open
-     - a wrong self-test result. A false start in RUN loads patterns over
-       running cycles, which fail their checks.
+     - self-test busy flag, step and result, their inverted copy
+     - 16, 16, 16
+     - checked, ``CONFIG_PARITY`` every edge
+     - FAILED. The run ends and reports its result only while the copy
+       agrees. A false busy flag loads patterns, and the cycles they displace
+       never commit.
    * - ``jf_lsc_bus_reqbuf``
      - entries
      - 142, 142, 142
@@ -844,8 +876,10 @@ synthesis merges a flop with an identical copy even when it carries ``keep``.
    * - ``jf_lsc_bus``
      - system port register, parity and error flop
      - 72, 72, 72
-     - checked, ``PORT_PARITY`` every edge
-     - FAILED. The request is on the port during the cycle it is found.
+     - checked, ``PORT_PARITY`` every edge, and in the cycle it drives the
+       port
+     - FAILED. ``sys_req_valid_o`` is low while the register fails its
+       parity, so the request never reaches the system.
    * - ``jf_lsc_bus_reads``
      - in-flight, outstanding and dropped counts, device read, replay held,
        replay answer and zero hold flags, replay address, data and error,
@@ -854,10 +888,15 @@ synthesis merges a flop with an identical copy even when it carries ``keep``.
      - checked, ``READ_PARITY`` every edge
      - FAILED
    * - ``jf_lsc_bus``, ``jf_lsc_bus_reads``
-     - queue parity error, replay error and write error flops
-     - 3, 3, 3
-     - masked or reported
-     - a false ``QUEUE_PARITY``, ``REPLAY`` or ``BUS_ERROR``
+     - queue parity error and replay error flops
+     - 2, 2, 2
+     - checked, the flop is the result of its own check
+     - FAILED with a false ``QUEUE_PARITY`` or ``REPLAY``
+   * - ``jf_lsc_bus``
+     - write response error flop and its inverted copy
+     - 2, 2, 2
+     - checked, ``QUEUE_CONTROL`` every edge
+     - FAILED. ``BUS_ERROR`` is set only while the two agree.
    * - ``jf_ram``
      - safe-state words
      - 624, 1,560, 2,496
@@ -874,21 +913,20 @@ synthesis merges a flop with an identical copy even when it carries ``keep``.
      - checked, SECDED
      - corrected on the next edge and counted
    * - ``jf_lsc_ckpt``
-     - restore step, scrub pointer, read flags and address, initialized and
-       done flags
-     - 22, 26, 26
-     - open
-     - can skip, repeat or misplace a restore beat or a scrub write-back
-   * - ``jf_lsc_ckpt``
-     - owed corrections
-     - 4, 4, 4
-     - open
-     - a wrong ``ECC_CORRECTED`` count
+     - restore step, scrub pointer, read flags and address, initialized flag,
+       owed corrections, their inverted copy and error flop
+     - 51, 59, 59
+     - checked, ``RESTORE_PARITY`` every edge
+     - FAILED. A beat with a wrong index or data can reach the cores on the
+       next edge, but a restore that would end on the edge after enters
+       FAILED instead. Owed corrections are reported, and a word read is
+       decoded, only while the copy agrees.
    * - ``jf_lsc_ckpt``
      - restore beat register and parity
      - 41, 41, 41
      - checked, ``RESTORE_PARITY`` every edge
-     - FAILED on the edge of the check, before the cores run
+     - FAILED on the edge of the check, before the cores run. The PC flag
+       ends RESTORE, so a false end is caught on the same edge.
    * - ``jf_lsc_ctrl``
      - state, start-up flag and parity bit
      - 5, 5, 5
@@ -897,11 +935,12 @@ synthesis merges a flop with an identical copy even when it carries ``keep``.
    * - ``jf_lsc_ctrl``
      - fatal causes, run, stop and restore flops, freeze and pending flags,
        ``mismatch_o``, ``fatal_o`` and ``rb_ack_o`` flops, parity and error
-       flop
-     - 22, 22, 22
+       flop, inverted copy of the freeze flag
+     - 23, 23, 23
      - checked, ``CONTROL_PARITY`` every edge
      - FAILED. A false stop or run flip acts for one cycle before it is
-       found, and a false signal reaches Jackfish-FCU for that cycle.
+       found, and a false signal reaches Jackfish-FCU for that cycle. The
+       freeze flag counts and captures only while its copy agrees.
    * - ``jf_ack_sync``
      - synchronizers, two chains of two flops per line
      - 8, 8, 8
@@ -929,17 +968,22 @@ synthesis merges a flop with an identical copy even when it carries ``keep``.
      - masked
      - masked, or a detection one cycle early or late
    * - ``jf_lsc_regs``
-     - transfer state, ``pready``, ``pslverr``, read data, captured write
-       data and word selects
-     - 80, 80, 80
-     - open
-     - a wrong APB transfer
+     - transfer state, read word select and error flag, ``pready``,
+       ``pslverr``, read data, captured write data, word select and pending
+       write, one parity bit per group of the three
+     - 83, 83, 83
+     - checked, ``CONFIG_PARITY`` every edge, and where used
+     - FAILED. A response that fails its parity ends with ``pslverr`` and no
+       data, and a write whose flops fail writes nothing. An upset that
+       lowers ``pready`` in a write's response cycle makes the host's
+       transfer start again, so the write is done twice.
    * - ``jf_lsc_regs``
-     - ``CTRL`` and ``SELFTEST`` command flops and start pulses
-     - 4, 4, 4
-     - open
-     - a false start leaves STOPPED, and a false self-test start in RUN acts
-       as above
+     - ``CTRL`` and ``SELFTEST`` command flops and start pulses, their
+       inverted copies
+     - 8, 8, 8
+     - checked, ``CONFIG_PARITY`` every edge, and where used
+     - FAILED. A flop acts only while its copy agrees, so an upset starts
+       neither the pair nor a self-test.
    * - ``jf_lsc_regs``
      - ``BOOT_PC``, device regions, ``CTRL.SCRUB_EN``, ``IRQ_ENABLE``,
        parity bits and error flop
@@ -954,10 +998,10 @@ synthesis merges a flop with an identical copy even when it carries ``keep``.
      - checked, ``CONFIG_PARITY`` every edge
      - FAILED
    * - ``jf_lsc_regs``
-     - flags behind the check
-     - 5, 7, 9
-     - masked
-     - reloaded on every edge, wrong only when captured on that edge
+     - flags behind the check and their inverted copy
+     - 10, 14, 18
+     - checked, ``CONFIG_PARITY`` every edge
+     - FAILED
 
 Logic BIST controller
 =====================

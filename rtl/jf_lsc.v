@@ -175,6 +175,7 @@ module jf_lsc #(
   wire                  selftest_busy;
   wire                  selftest_done;
   wire                  selftest_pass;
+  wire                  selftest_err;
 
   jf_reset_sync u_reset_sync (
       .clk    (clk),
@@ -270,7 +271,8 @@ module jf_lsc #(
       .chk_ret_pc_o    (chk_ret_pc),
       .selftest_busy_o (selftest_busy),
       .selftest_done_o (selftest_done),
-      .selftest_pass_o (selftest_pass)
+      .selftest_pass_o (selftest_pass),
+      .selftest_err_o  (selftest_err)
   );
 
   jf_lsc_bus #(
@@ -415,6 +417,7 @@ module jf_lsc #(
       .selftest_busy_i  (selftest_busy),
       .selftest_done_i  (selftest_done),
       .selftest_pass_i  (selftest_pass),
+      .selftest_err_i   (selftest_err),
       .start_o          (start),
       .scrub_en_o       (scrub_en),
       .boot_pc_o        (boot_pc),

@@ -91,6 +91,7 @@ module jf_lsc_bus #(
   reg     [                     31:0] sys_addr_d;
   reg     [                     31:0] sys_wdata_d;
   reg     [                      3:0] sys_strb_d;
+  reg                                 sys_parity_d;
 
   // system port register
   reg                                 sys_valid_q;
@@ -103,6 +104,9 @@ module jf_lsc_bus #(
   reg                                 parity_err_q;
   reg                                 drained_q;
   reg                                 bus_error_q;
+  reg                                 bus_error_n_q;
+  wire                                bus_error_d;
+  wire                                port_bad;
 
   // request buffer head
   wire                                buf_valid;
@@ -374,6 +378,20 @@ module jf_lsc_bus #(
     end
   end
 
+  // The port parity is carried from the entry that loads the register rather
+  // than computed again, which keeps the parity tree off the store queue read
+  // path and lets an entry upset before the port fail the port check too. A
+  // read's entry parity covers its unused data and strobes and the device
+  // flag, which the port register does not hold.
+  always @* begin
+    sys_parity_d = sys_parity_q ^ (sys_valid_q & sys_req_ready_i);
+    if (read_go || dev_go) begin
+      sys_parity_d = ~(buf_parity ^ buf_dev ^ (^buf_wdata) ^ (^buf_strb));
+    end else if (write_go) begin
+      sys_parity_d = ~store_parity_q[store_rd_q];
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sys_valid_q <= 1'b0;
@@ -391,6 +409,8 @@ module jf_lsc_bus #(
   end
 
   // status flops
+  assign bus_error_d = sys_wrsp_valid_i & sys_wrsp_error_i;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       parity_err_q <= 1'b0;
@@ -398,8 +418,17 @@ module jf_lsc_bus #(
       bus_error_q  <= 1'b0;
     end else begin
       parity_err_q <= head_cleared & head_bad;
-      drained_q <= drained_d;
-      bus_error_q <= sys_wrsp_valid_i & sys_wrsp_error_i;
+      drained_q    <= drained_d;
+      bus_error_q  <= bus_error_d;
+    end
+  end
+
+  // BUS_ERROR is set only while the error flop and its inverted copy agree
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bus_error_n_q <= 1'b1;
+    end else begin
+      bus_error_n_q <= ~bus_error_d;
     end
   end
 
@@ -421,15 +450,21 @@ module jf_lsc_bus #(
       write_first_q <= write_first_d;
       control_copy_n_q <= ~{store_valid_d, store_rd_d, store_wr_d, store_count_d, checked_d,
                             released_d, write_first_d, drained_d};
-      sys_parity_q <= ^{sys_valid_d, sys_write_d, sys_addr_d, sys_wdata_d, sys_strb_d};
+      sys_parity_q <= sys_parity_d;
       control_err_q <= ~&({store_valid_q, store_rd_q, store_wr_q, store_count_q, checked_q,
-                           released_q, write_first_q, drained_q} ^ control_copy_n_q);
+                           released_q, write_first_q, drained_q, bus_error_q} ^
+                          {control_copy_n_q, bus_error_n_q});
       request_err_q <= (pop | dev_ready) & buf_bad;
-      port_err_q <= ^{sys_valid_q, sys_write_q, sys_addr_q, sys_wdata_q, sys_strb_q, sys_parity_q};
+      port_err_q <= port_bad;
     end
   end
 
-  assign sys_req_valid_o = sys_valid_q;
+  // The port register is also checked in the cycle it drives the port, and a
+  // request that fails is held from the system. Its upset then never leaves,
+  // and PORT_PARITY follows on the next edge.
+  assign port_bad = ^{sys_valid_q, sys_write_q, sys_addr_q, sys_wdata_q, sys_strb_q, sys_parity_q};
+
+  assign sys_req_valid_o = sys_valid_q & ~port_bad;
   assign sys_req_write_o = sys_write_q;
   assign sys_req_addr_o = sys_addr_q;
   assign sys_req_wdata_o = sys_wdata_q;
@@ -440,6 +475,6 @@ module jf_lsc_bus #(
   assign port_err_o = port_err_q;
   assign read_err_o = read_err;
   assign drained_o = drained_q;
-  assign bus_error_o = bus_error_q;
+  assign bus_error_o = bus_error_q & ~bus_error_n_q;
 
 endmodule

@@ -227,6 +227,7 @@ module jf_lsc_bus_reqbuf #(
   assign head_checked_o = head_checked_q;
   assign head_hold_o = head_valid_q & ~head_write & |(head_mask_q & store_valid_i);
   assign kept_o = {1'b0, keep_head} + {1'b0, keep_tail};
-  assign empty_next_o = ~head_valid_d;
+  // the same as ~head_valid_d, with the late pop at the end of the path
+  assign empty_next_o = stop_i ? ~keep_head : ~(tail_valid_q | fire) & (~head_valid_q | pop_i);
 
 endmodule

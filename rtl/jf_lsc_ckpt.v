@@ -39,6 +39,9 @@ module jf_lsc_ckpt #(
   localparam [ADDR_W-1:0] ADDR_LAST = STATE_WORDS[ADDR_W-1:0] - ADDR_ONE;
   localparam [OWED_W-1:0] OWED_MAX = {OWED_W{1'b1}};
 
+  // step, scrub pointer, read flags and address, initialized flag, owed count
+  localparam integer CONTROL_W = STEP_W + 2 * ADDR_W + 6 + OWED_W;
+
   input wire clk;
   input wire rst_n;
   input wire commit_i;
@@ -60,61 +63,68 @@ module jf_lsc_ckpt #(
   output wire ecc_corrected_o;
   output wire ecc_fatal_o;
 
-  reg  [CODE_W-1:0] pc_code_q;
-  reg  [STEP_W-1:0] step_q;
-  reg  [ADDR_W-1:0] scrub_ptr_q;
-  reg               initialized_q;
-  reg               read_valid_q;
-  reg               read_scrub_q;
-  reg               read_beat_q;
-  reg               read_zero_q;
-  reg  [ADDR_W-1:0] read_addr_q;
-  reg               read_stale_q;
-  reg  [OWED_W-1:0] owed_q;
-  reg               restore_valid_q;
-  reg               restore_pc_q;
-  reg  [ IDX_W-1:0] restore_idx_q;
-  reg  [WORD_W-1:0] restore_data_q;
-  reg               restore_parity_q;
-  reg               restore_done_q;
+  reg  [   CODE_W-1:0] pc_code_q;
+  reg  [   STEP_W-1:0] step_q;
+  reg  [   ADDR_W-1:0] scrub_ptr_q;
+  reg                  initialized_q;
+  reg                  read_valid_q;
+  reg                  read_scrub_q;
+  reg                  read_beat_q;
+  reg                  read_zero_q;
+  reg  [   ADDR_W-1:0] read_addr_q;
+  reg                  read_stale_q;
+  reg  [   OWED_W-1:0] owed_q;
+  reg                  restore_valid_q;
+  reg                  restore_pc_q;
+  reg  [    IDX_W-1:0] restore_idx_q;
+  reg  [   WORD_W-1:0] restore_data_q;
+  reg                  restore_parity_q;
+  reg  [CONTROL_W-1:0] control_copy_n_q;
+  reg                  control_err_q;
 
-  reg  [STEP_W-1:0] step_d;
-  reg  [CODE_W-1:0] pc_code_d;
-  reg               wr_en;
-  reg  [ADDR_W-1:0] wr_addr;
-  reg  [CODE_W-1:0] wr_data;
-  reg               beat_valid;
-  reg               beat_pc;
-  reg  [ IDX_W-1:0] beat_idx;
-  reg  [WORD_W-1:0] beat_data;
-  reg  [OWED_W-1:0] owed_d;
-  reg               corrected;
+  reg  [   STEP_W-1:0] step_d;
+  reg  [   CODE_W-1:0] pc_code_d;
+  reg                  wr_en;
+  reg  [   ADDR_W-1:0] wr_addr;
+  reg  [   CODE_W-1:0] wr_data;
+  reg                  beat_valid;
+  reg                  beat_pc;
+  reg  [    IDX_W-1:0] beat_idx;
+  reg  [   WORD_W-1:0] beat_data;
+  reg  [   OWED_W-1:0] owed_d;
+  reg                  corrected;
+  wire [   ADDR_W-1:0] scrub_ptr_d;
+  wire                 initialized_d;
+  wire                 read_stale_d;
+  wire [CONTROL_W-1:0] control_q;
+  wire [CONTROL_W-1:0] control_d;
+  wire                 control_ok;
 
-  wire [CODE_W-1:0] rd_data;
-  wire [WORD_W-1:0] word_data;
-  wire              word_single;
-  wire              word_double;
-  wire [CODE_W-1:0] word_fixed;
-  wire [WORD_W-1:0] pc_data;
-  wire              pc_single;
-  wire              pc_double;
-  wire [CODE_W-1:0] pc_fixed;
-  wire [CODE_W-1:0] boot_code;
+  wire [   CODE_W-1:0] rd_data;
+  wire [   WORD_W-1:0] word_data;
+  wire                 word_single;
+  wire                 word_double;
+  wire [   CODE_W-1:0] word_fixed;
+  wire [   WORD_W-1:0] pc_data;
+  wire                 pc_single;
+  wire                 pc_double;
+  wire [   CODE_W-1:0] pc_fixed;
+  wire [   CODE_W-1:0] boot_code;
 
-  wire              idx_ok;
-  wire              commit_word;
-  wire              commit_pc;
-  wire              restore_read;
-  wire              init_write;
-  wire              scrub_read;
-  wire              rd_en;
-  wire [ADDR_W-1:0] rd_addr;
-  wire              word_beat;
-  wire              pc_beat;
-  wire              write_back;
-  wire              word_corrected;
-  wire              word_fatal;
-  wire [       1:0] corrections;
+  wire                 idx_ok;
+  wire                 commit_word;
+  wire                 commit_pc;
+  wire                 restore_read;
+  wire                 init_write;
+  wire                 scrub_read;
+  wire                 rd_en;
+  wire [   ADDR_W-1:0] rd_addr;
+  wire                 word_beat;
+  wire                 pc_beat;
+  wire                 write_back;
+  wire                 word_corrected;
+  wire                 word_fatal;
+  wire [          1:0] corrections;
 
   // cycles since RESTORE was entered, held at the last step
   always @* begin
@@ -231,16 +241,53 @@ module jf_lsc_ckpt #(
     end
   end
 
-  // corrections, a second one on the same edge is reported on the next
-  assign word_corrected = read_valid_q && word_single;
-  assign word_fatal = read_valid_q && word_double;
+  // Corrections, a second one on the same edge is reported on the next. A
+  // word read under control flops that disagree with their copy is not
+  // judged, because the read itself may be the upset.
+  assign word_corrected = read_valid_q && word_single && control_ok;
+  assign word_fatal = read_valid_q && word_double && control_ok;
   assign corrections = {1'b0, word_corrected} + {1'b0, pc_single};
+
+  // control group against its copy
+  assign control_ok = &(control_q ^ control_copy_n_q);
 
   always @* begin
     corrected = owed_q != {OWED_W{1'b0}} || corrections != 2'd0;
+    if (!control_ok) corrected = corrections != 2'd0;
     owed_d = owed_q + {{(OWED_W - 2) {1'b0}}, corrections} - {{(OWED_W - 1) {1'b0}}, corrected};
     if (owed_q == OWED_MAX && corrections == 2'd2) owed_d = OWED_MAX;
   end
+
+  // restore and scrub control
+  assign scrub_ptr_d = !scrub_read ? scrub_ptr_q :
+      (scrub_ptr_q == ADDR_LAST) ? {ADDR_W{1'b0}} : scrub_ptr_q + ADDR_ONE;
+  assign initialized_d = initialized_q || (restore_pc_q && restore_i && restore_init_i);
+  assign read_stale_d = scrub_read && commit_word && chk_ret_idx_i[ADDR_W-1:0] == scrub_ptr_q;
+
+  assign control_q = {
+    step_q,
+    scrub_ptr_q,
+    read_valid_q,
+    read_scrub_q,
+    read_beat_q,
+    read_zero_q,
+    read_addr_q,
+    read_stale_q,
+    initialized_q,
+    owed_q
+  };
+  assign control_d = {
+    step_d,
+    scrub_ptr_d,
+    rd_en,
+    scrub_read,
+    restore_read,
+    init_write,
+    rd_addr,
+    read_stale_d,
+    initialized_d,
+    owed_d
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -259,26 +306,33 @@ module jf_lsc_ckpt #(
       restore_pc_q    <= 1'b0;
       restore_idx_q   <= {IDX_W{1'b0}};
       restore_data_q  <= {WORD_W{1'b0}};
-      restore_done_q  <= 1'b0;
     end else begin
-      pc_code_q <= pc_code_d;
-      step_q    <= step_d;
-      if (scrub_read) begin
-        scrub_ptr_q <= (scrub_ptr_q == ADDR_LAST) ? {ADDR_W{1'b0}} : scrub_ptr_q + ADDR_ONE;
-      end
-      if (restore_done_q && restore_i && restore_init_i) initialized_q <= 1'b1;
+      pc_code_q       <= pc_code_d;
+      step_q          <= step_d;
+      scrub_ptr_q     <= scrub_ptr_d;
+      initialized_q   <= initialized_d;
       read_valid_q    <= rd_en;
       read_scrub_q    <= scrub_read;
       read_beat_q     <= restore_read;
       read_zero_q     <= init_write;
       read_addr_q     <= rd_addr;
-      read_stale_q    <= scrub_read && commit_word && chk_ret_idx_i[ADDR_W-1:0] == scrub_ptr_q;
+      read_stale_q    <= read_stale_d;
       owed_q          <= owed_d;
       restore_valid_q <= beat_valid;
       restore_pc_q    <= beat_pc;
       restore_idx_q   <= beat_idx;
       restore_data_q  <= beat_data;
-      restore_done_q  <= restore_i && step_q == STEP_PC;
+    end
+  end
+
+  // control copy, stored inverted so that synthesis keeps it apart
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      control_copy_n_q <= {CONTROL_W{1'b1}};
+      control_err_q    <= 1'b0;
+    end else begin
+      control_copy_n_q <= ~control_d;
+      control_err_q    <= ~control_ok;
     end
   end
 
@@ -295,8 +349,11 @@ module jf_lsc_ckpt #(
   assign restore_pc_o = restore_pc_q;
   assign restore_idx_o = restore_idx_q;
   assign restore_data_o = restore_data_q;
-  assign restore_done_o = restore_done_q;
-  assign restore_err_o = ^{restore_valid_q, restore_pc_q, restore_idx_q, restore_data_q, restore_parity_q};
+  // The PC beat is the last, so its flag ends RESTORE and the beat parity
+  // covers the end as well.
+  assign restore_done_o = restore_pc_q;
+  assign restore_err_o = (^{restore_valid_q, restore_pc_q, restore_idx_q, restore_data_q,
+      restore_parity_q}) | control_err_q;
   assign ecc_corrected_o = corrected;
   assign ecc_fatal_o = word_fatal || pc_double;
 

@@ -24,7 +24,8 @@ module jf_lsc_cmp #(
     chk_ret_pc_o,
     selftest_busy_o,
     selftest_done_o,
-    selftest_pass_o
+    selftest_pass_o,
+    selftest_err_o
 );
 
   // shared constants, only some of them used here
@@ -71,6 +72,7 @@ module jf_lsc_cmp #(
   output wire selftest_busy_o;
   output wire selftest_done_o;
   output wire selftest_pass_o;
+  output wire selftest_err_o;
 
   // compare input
   reg  [     PAD_W-1:0] m_q;
@@ -105,10 +107,15 @@ module jf_lsc_cmp #(
   reg                   chk_valid_copy_n_q;
   reg                   lag_err_q;
 
-  // self-test
+  // self-test and its inverted copy
   reg                   busy_q;
   reg  [    STEP_W-1:0] step_q;
   reg                   pass_q;
+  reg  [    STEP_W+1:0] selftest_copy_n_q;
+  reg                   busy_d;
+  reg  [    STEP_W-1:0] step_d;
+  reg                   pass_d;
+  wire                  selftest_bad;
 
   wire                  load_pattern;
   wire [    STEP_W-1:0] pattern_index;
@@ -282,21 +289,37 @@ module jf_lsc_cmp #(
   assign expect_clean = step_q == STEP_FIRST_CHECK;
   assign step_ok = expect_clean ? ~(|group_q) : (&group_q);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      busy_q <= 1'b0;
-      step_q <= {STEP_W{1'b0}};
-      pass_q <= 1'b0;
-    end else if (selftest_start_i) begin
-      busy_q <= 1'b1;
-      step_q <= {{(STEP_W - 1) {1'b0}}, 1'b1};
-      pass_q <= 1'b1;
+  always @* begin
+    busy_d = busy_q;
+    step_d = step_q;
+    pass_d = pass_q;
+    if (selftest_start_i) begin
+      busy_d = 1'b1;
+      step_d = {{(STEP_W - 1) {1'b0}}, 1'b1};
+      pass_d = 1'b1;
     end else if (busy_q) begin
-      busy_q <= step_q != STEP_LAST;
-      step_q <= step_q + {{(STEP_W - 1) {1'b0}}, 1'b1};
-      pass_q <= pass_q & (step_ok | ~check_step);
+      busy_d = step_q != STEP_LAST;
+      step_d = step_q + {{(STEP_W - 1) {1'b0}}, 1'b1};
+      pass_d = pass_q & (step_ok | ~check_step);
     end
   end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q            <= 1'b0;
+      step_q            <= {STEP_W{1'b0}};
+      pass_q            <= 1'b0;
+      selftest_copy_n_q <= {(STEP_W + 2) {1'b1}};
+    end else begin
+      busy_q            <= busy_d;
+      step_q            <= step_d;
+      pass_q            <= pass_d;
+      selftest_copy_n_q <= ~{busy_d, step_d, pass_d};
+    end
+  end
+
+  // a sequencer that disagrees with its copy never reports a result
+  assign selftest_bad = ~&({busy_q, step_q, pass_q} ^ selftest_copy_n_q);
 
   assign mismatch_now_o = chk_valid_d & flagged;
   assign group_flags_o = group_q;
@@ -318,7 +341,8 @@ module jf_lsc_cmp #(
 
   // the result is taken by the register file on the edge that ends the run
   assign selftest_busy_o = busy_q;
-  assign selftest_done_o = busy_q & (step_q == STEP_LAST);
+  assign selftest_done_o = busy_q & (step_q == STEP_LAST) & ~selftest_bad;
   assign selftest_pass_o = pass_q & step_ok;
+  assign selftest_err_o = selftest_bad;
 
 endmodule

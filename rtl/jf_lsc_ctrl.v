@@ -87,6 +87,10 @@ module jf_lsc_ctrl (
   // parity over the other control flops and the recorded causes
   reg                control_parity_q;
   reg                control_err_q;
+
+  // The freeze flag also keeps an inverted copy and acts only while the two
+  // agree, so an upset of either sets no event before FAILED.
+  reg                freeze_mismatch_n_q;
   wire               restore_d;
   wire               pending_d;
   wire               mismatch_d;
@@ -239,13 +243,16 @@ module jf_lsc_ctrl (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      control_parity_q <= 1'b0;
-      control_err_q    <= 1'b0;
+      control_parity_q    <= 1'b0;
+      control_err_q       <= 1'b0;
+      freeze_mismatch_n_q <= 1'b1;
     end else begin
       control_parity_q <= ^{run_d, stop_d, restore_d, freeze_mismatch_d, pending_d, mismatch_d, fatal_d,
                             rb_ack_d, cause_d};
-      control_err_q <= ^{run_q, stop_q, restore_q, freeze_mismatch_q, pending_q, mismatch_q, fatal_q,
-                         rb_ack_q, cause_q, control_parity_q};
+      control_err_q <= (^{run_q, stop_q, restore_q, freeze_mismatch_q, pending_q, mismatch_q,
+                          fatal_q, rb_ack_q, cause_q, control_parity_q}) |
+          (freeze_mismatch_q == freeze_mismatch_n_q);
+      freeze_mismatch_n_q <= ~freeze_mismatch_d;
     end
   end
 
@@ -256,7 +263,7 @@ module jf_lsc_ctrl (
   assign commit_o = chk_valid_i && chk_clean_i && state_q == ST_RUN;
   assign restore_o = restore_q;
   assign restore_init_o = init_q;
-  assign freeze_mismatch_o = freeze_mismatch_q;
+  assign freeze_mismatch_o = freeze_mismatch_q & ~freeze_mismatch_n_q;
   assign sync_error_o = |fcu_error;
   assign mismatch_o = mismatch_q;
   assign fatal_o = fatal_q;

@@ -30,6 +30,7 @@ module jf_lsc_regs #(
     selftest_busy_i,
     selftest_done_i,
     selftest_pass_i,
+    selftest_err_i,
     start_o,
     scrub_en_o,
     boot_pc_o,
@@ -114,6 +115,7 @@ module jf_lsc_regs #(
   input wire selftest_busy_i;
   input wire selftest_done_i;
   input wire selftest_pass_i;
+  input wire selftest_err_i;
   output wire start_o;
   output wire scrub_en_o;
   output wire [31:0] boot_pc_o;
@@ -139,6 +141,34 @@ module jf_lsc_regs #(
   reg                   cmd_start_q;
   reg                   cmd_selftest_q;
 
+  // parity of the transfer, response and write flops, inverted copies of the
+  // command flops
+  reg                   xfer_parity_q;
+  reg                   response_parity_q;
+  reg                   write_parity_q;
+  reg                   cmd_start_n_q;
+  reg                   cmd_selftest_n_q;
+  reg                   start_n_q;
+  reg                   selftest_start_n_q;
+  reg  [WORD_SEL_W-1:0] rd_word_d;
+  reg                   read_bad_d;
+  reg                   pready_d;
+  reg                   pslverr_d;
+  reg  [          31:0] prdata_d;
+  reg  [          31:0] wr_data_d;
+  reg  [WORD_SEL_W-1:0] wr_word_d;
+  reg                   cmd_start_d;
+  reg                   cmd_selftest_d;
+  wire                  xfer_bad;
+  wire                  response_bad;
+  wire                  write_flops_bad;
+  wire                  command_bad;
+  wire                  cmd_start;
+  wire                  cmd_selftest;
+  wire                  start_pulse;
+  wire                  selftest_start;
+  wire                  wr_go;
+
   // control and device regions
   reg                   start_q;
   reg                   selftest_start_q;
@@ -158,6 +188,7 @@ module jf_lsc_regs #(
   reg  [          31:0] cycle_hi_latch_n_q;
   reg                   syndrome_valid_n_q;
   reg  [NUM_GROUPS-1:0] syndrome_flags_n_q;
+  reg  [NUM_GROUPS-1:0] flags_behind_n_q;
   reg  [          31:0] mismatch_cycle_lo_n_q;
   reg  [          31:0] mismatch_cycle_hi_n_q;
   reg  [          31:0] mismatch_count_n_q;
@@ -245,14 +276,14 @@ module jf_lsc_regs #(
   // rules that depend on the state, judged on the state before the setup edge
   assign stopped = state_i == ST_STOPPED;
   assign dev_open = stopped | (state_i == ST_FROZEN) | (state_i == ST_ISOLATED);
-  assign selftest_active = selftest_start_q | selftest_busy_i;
+  assign selftest_active = selftest_start | selftest_busy_i;
 
   assign refuse_run = (word_sel == W_CTRL) & pwdata[LSC_CTRL_RUN_BIT] & selftest_active;
 
   // A start issued by a CTRL write but not yet seen by the controller also
   // refuses a self-test, because the pair leaves STOPPED on the next edge.
   assign refuse_selftest = (word_sel == W_SELFTEST) & pwdata[LSC_SELFTEST_START_BIT] &
-      ~(stopped & ~start_q & ~selftest_active);
+      ~(stopped & ~start_pulse & ~selftest_active);
 
   assign refuse_dev = ((word_sel == W_DEV0_BASE) | (word_sel == W_DEV0_MASK) |
       (word_sel == W_DEV1_BASE) | (word_sel == W_DEV1_MASK)) & ~dev_open;
@@ -272,6 +303,18 @@ module jf_lsc_regs #(
     endcase
   end
 
+  always @* begin
+    pready_d = start_write | (xfer_q == XFER_READ_WAIT);
+    pslverr_d = (start_write & write_bad) | ((xfer_q == XFER_READ_WAIT) & read_bad_q);
+    prdata_d = ((xfer_q == XFER_READ_WAIT) & ~read_bad_q) ? read_value : 32'd0;
+    rd_word_d = start_read ? word_sel : rd_word_q;
+    read_bad_d = start_read ? ~mapped : read_bad_q;
+    wr_data_d = start_write ? pwdata : wr_data_q;
+    wr_word_d = start_write ? word_sel : wr_word_q;
+    cmd_start_d = write_ok & (word_sel == W_CTRL) & pwdata[LSC_CTRL_RUN_BIT] & stopped;
+    cmd_selftest_d = write_ok & (word_sel == W_SELFTEST) & pwdata[LSC_SELFTEST_START_BIT];
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       xfer_q         <= XFER_IDLE;
@@ -286,37 +329,68 @@ module jf_lsc_regs #(
       cmd_start_q    <= 1'b0;
       cmd_selftest_q <= 1'b0;
     end else begin
-      xfer_q <= xfer_d;
-      pready_q <= start_write | (xfer_q == XFER_READ_WAIT);
-      pslverr_q <= (start_write & write_bad) | ((xfer_q == XFER_READ_WAIT) & read_bad_q);
-      prdata_q <= ((xfer_q == XFER_READ_WAIT) & ~read_bad_q) ? read_value : 32'd0;
-      if (start_read) begin
-        rd_word_q  <= word_sel;
-        read_bad_q <= ~mapped;
-      end
-      if (start_write) begin
-        wr_data_q <= pwdata;
-        wr_word_q <= word_sel;
-      end
-      wr_q <= write_ok;
-      cmd_start_q <= write_ok & (word_sel == W_CTRL) & pwdata[LSC_CTRL_RUN_BIT] & stopped;
-      cmd_selftest_q <= write_ok & (word_sel == W_SELFTEST) & pwdata[LSC_SELFTEST_START_BIT];
+      xfer_q         <= xfer_d;
+      pready_q       <= pready_d;
+      pslverr_q      <= pslverr_d;
+      prdata_q       <= prdata_d;
+      rd_word_q      <= rd_word_d;
+      read_bad_q     <= read_bad_d;
+      wr_data_q      <= wr_data_d;
+      wr_word_q      <= wr_word_d;
+      wr_q           <= write_ok;
+      cmd_start_q    <= cmd_start_d;
+      cmd_selftest_q <= cmd_selftest_d;
     end
   end
 
-  // writes take effect one edge after setup
-  assign we_ctrl = wr_q & (wr_word_q == W_CTRL);
-  assign we_boot_pc = wr_q & (wr_word_q == W_BOOT_PC);
-  assign we_dev0_base = wr_q & (wr_word_q == W_DEV0_BASE);
-  assign we_dev0_mask = wr_q & (wr_word_q == W_DEV0_MASK);
-  assign we_dev1_base = wr_q & (wr_word_q == W_DEV1_BASE);
-  assign we_dev1_mask = wr_q & (wr_word_q == W_DEV1_MASK);
-  assign clear_syndrome = wr_q & (wr_word_q == W_SYNDROME) & wr_data_q[LSC_SYNDROME_VALID_BIT];
-  assign we_mismatch_count = wr_q & (wr_word_q == W_MISMATCH_COUNT);
-  assign we_ecc_corrected = wr_q & (wr_word_q == W_ECC_CORRECTED);
-  assign clear_bus_error = wr_q & (wr_word_q == W_BUS_ERROR) & wr_data_q[LSC_BUS_ERROR_WRITE_BIT];
-  assign we_irq_enable = wr_q & (wr_word_q == W_IRQ_ENABLE);
-  assign irq_clear = {NUM_EVENTS{wr_q & (wr_word_q == W_IRQ_STATUS)}} & wr_data_q[NUM_EVENTS-1:0];
+  // A read whose transfer flops fail their parity gets a response that fails
+  // its own, so the host sees an error instead of data from a wrong word.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xfer_parity_q      <= 1'b0;
+      response_parity_q  <= 1'b0;
+      write_parity_q     <= 1'b0;
+      cmd_start_n_q      <= 1'b1;
+      cmd_selftest_n_q   <= 1'b1;
+      start_n_q          <= 1'b1;
+      selftest_start_n_q <= 1'b1;
+    end else begin
+      xfer_parity_q      <= ^{xfer_d, rd_word_d, read_bad_d};
+      response_parity_q  <= (^{pready_d, pslverr_d, prdata_d}) ^ xfer_bad;
+      write_parity_q     <= ^{write_ok, wr_word_d, wr_data_d};
+      cmd_start_n_q      <= ~cmd_start_d;
+      cmd_selftest_n_q   <= ~cmd_selftest_d;
+      start_n_q          <= ~cmd_start;
+      selftest_start_n_q <= ~cmd_selftest;
+    end
+  end
+
+  assign xfer_bad = ^{xfer_q, rd_word_q, read_bad_q, xfer_parity_q};
+  assign response_bad = ^{pready_q, pslverr_q, prdata_q, response_parity_q};
+  assign write_flops_bad = ^{wr_q, wr_word_q, wr_data_q, write_parity_q};
+
+  // a command or start pulse acts only while it and its copy agree
+  assign cmd_start = cmd_start_q & ~cmd_start_n_q;
+  assign cmd_selftest = cmd_selftest_q & ~cmd_selftest_n_q;
+  assign start_pulse = start_q & ~start_n_q;
+  assign selftest_start = selftest_start_q & ~selftest_start_n_q;
+  assign command_bad = (cmd_start_q == cmd_start_n_q) | (cmd_selftest_q == cmd_selftest_n_q) |
+      (start_q == start_n_q) | (selftest_start_q == selftest_start_n_q);
+
+  // writes take effect one edge after setup, and only with good parity
+  assign wr_go = wr_q & ~write_flops_bad;
+  assign we_ctrl = wr_go & (wr_word_q == W_CTRL);
+  assign we_boot_pc = wr_go & (wr_word_q == W_BOOT_PC);
+  assign we_dev0_base = wr_go & (wr_word_q == W_DEV0_BASE);
+  assign we_dev0_mask = wr_go & (wr_word_q == W_DEV0_MASK);
+  assign we_dev1_base = wr_go & (wr_word_q == W_DEV1_BASE);
+  assign we_dev1_mask = wr_go & (wr_word_q == W_DEV1_MASK);
+  assign clear_syndrome = wr_go & (wr_word_q == W_SYNDROME) & wr_data_q[LSC_SYNDROME_VALID_BIT];
+  assign we_mismatch_count = wr_go & (wr_word_q == W_MISMATCH_COUNT);
+  assign we_ecc_corrected = wr_go & (wr_word_q == W_ECC_CORRECTED);
+  assign clear_bus_error = wr_go & (wr_word_q == W_BUS_ERROR) & wr_data_q[LSC_BUS_ERROR_WRITE_BIT];
+  assign we_irq_enable = wr_go & (wr_word_q == W_IRQ_ENABLE);
+  assign irq_clear = {NUM_EVENTS{wr_go & (wr_word_q == W_IRQ_STATUS)}} & wr_data_q[NUM_EVENTS-1:0];
 
   // control, start pulses and device regions
   always @(posedge clk or negedge rst_n) begin
@@ -331,8 +405,8 @@ module jf_lsc_regs #(
       dev1_mask_q      <= 32'd0;
       config_parity_q  <= {4'd0, ^LSC_RST_BOOT_PC};
     end else begin
-      start_q          <= cmd_start_q;
-      selftest_start_q <= cmd_selftest_q;
+      start_q          <= cmd_start;
+      selftest_start_q <= cmd_selftest;
       if (we_ctrl) begin
         scrub_en_q <= wr_data_q[LSC_CTRL_SCRUB_EN_BIT];
       end
@@ -380,7 +454,7 @@ module jf_lsc_regs #(
       config_err_q <= (^{boot_pc_q, config_parity_q[0]}) | (^{dev0_base_q, config_parity_q[1]}) |
           (^{dev0_mask_q, config_parity_q[2]}) | (^{dev1_base_q, config_parity_q[3]}) |
           (^{dev1_mask_q, config_parity_q[4]}) | (^{scrub_en_q, irq_enable_q, control_parity_q}) |
-          status_err;
+          status_err | xfer_bad | response_bad | write_flops_bad | command_bad | selftest_err_i;
     end
   end
 
@@ -402,7 +476,8 @@ module jf_lsc_regs #(
     irq_status_q,
     failed_q,
     isolated_q,
-    irq_q
+    irq_q,
+    flags_behind_q
   } ^ {
     cycle_lo_n_q,
     cycle_hi_n_q,
@@ -419,7 +494,8 @@ module jf_lsc_regs #(
     irq_status_n_q,
     failed_n_q,
     isolated_n_q,
-    irq_n_q
+    irq_n_q,
+    flags_behind_n_q
   });
 
   // cycle counter, the upper half steps on the lower half's wrap
@@ -494,6 +570,14 @@ module jf_lsc_regs #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      flags_behind_n_q <= {NUM_GROUPS{1'b1}};
+    end else begin
+      flags_behind_n_q <= ~group_flags_i;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       syndrome_valid_n_q    <= 1'b1;
       syndrome_flags_n_q    <= {NUM_GROUPS{1'b1}};
       mismatch_cycle_lo_n_q <= ~32'd0;
@@ -561,7 +645,7 @@ module jf_lsc_regs #(
     if (!rst_n) begin
       selftest_done_q <= 1'b0;
       selftest_pass_q <= 1'b0;
-    end else if (cmd_selftest_q) begin
+    end else if (cmd_selftest) begin
       selftest_done_q <= 1'b0;
       selftest_pass_q <= 1'b0;
     end else if (selftest_done_i) begin
@@ -574,7 +658,7 @@ module jf_lsc_regs #(
     if (!rst_n) begin
       selftest_done_n_q <= 1'b1;
       selftest_pass_n_q <= 1'b1;
-    end else if (cmd_selftest_q) begin
+    end else if (cmd_selftest) begin
       selftest_done_n_q <= 1'b1;
       selftest_pass_n_q <= 1'b1;
     end else if (selftest_done_i) begin
@@ -674,10 +758,11 @@ module jf_lsc_regs #(
     endcase
   end
 
+  // a response that fails its parity ends with an error and no data
   assign pready = pready_q;
-  assign prdata = prdata_q;
-  assign pslverr = pslverr_q;
-  assign start_o = start_q;
+  assign prdata = prdata_q & {32{~response_bad}};
+  assign pslverr = pslverr_q | response_bad;
+  assign start_o = start_pulse;
   assign scrub_en_o = scrub_en_q;
   assign boot_pc_o = boot_pc_q;
   assign dev0_base_o = dev0_base_q;
@@ -685,7 +770,7 @@ module jf_lsc_regs #(
   assign dev1_base_o = dev1_base_q;
   assign dev1_mask_o = dev1_mask_q;
   assign config_err_o = config_err_q;
-  assign selftest_start_o = selftest_start_q;
+  assign selftest_start_o = selftest_start;
   assign irq_o = irq_q;
 
 endmodule
