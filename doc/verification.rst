@@ -985,7 +985,14 @@ Tests that deposit into a checked flop group (the test access table of the
 specification) tell the model, which predicts the fatal cause, its
 ``STATUS`` bit, the ``fatal_o`` edge and FAILED. An entry of the request
 buffer is judged on the edge the model has it leave the buffer, or wait for
-nothing but its parity.
+nothing but its parity. The model also predicts what the specification lets
+such an upset do before FAILED: a request lost by the port register, an APB
+response with an error, a late read or a write that takes no effect, and a
+correction added to the owed count. It leaves unchecked only what the
+specification leaves open: the restore beats built from an upset safe-state
+control, ``CYCLE_HI`` after an upset of a read's word select, and after an
+upset of the self-test sequencer ``SELFTEST.BUSY`` from the upset on and the
+rest of ``SELFTEST`` and the ``SELFTEST_DONE`` event from ``t + 2``.
 
 The bus unit's own testbench (``dv/lsc/unit/bus/jf_lsc_bus_tb.sv``) drives
 the unit's ports with random traffic, backpressure, in-order checks and
@@ -1055,6 +1062,56 @@ Tests
        device read waiting at the buffer head with a flipped entry fails the
        pair without reaching the device, and a restore beat with a flipped
        parity fails the pair at the start, middle and end of a restore
+   * - ``safe_control_fatal``
+     - each flop of the safe state's control and its copy inverted in
+       STOPPED, four of them in RUN with the scrub on, the restore step at
+       the start, middle and end of a rollback's restore, and the beat's PC
+       flag: ``RESTORE_PARITY`` on the specification's edge, no restart and
+       no ``rb_ack_o``, and the correction an upset of the owed count adds
+       counted on ``t + 2``
+   * - ``freeze_copy_fatal``
+     - the freeze flag's copy inverted in STOPPED and in RUN, and the flag or
+       its copy inverted just after a mismatch is checked on X:
+       ``CONTROL_PARITY`` on ``X + 2``, ``mismatch_o`` on ``X + 1`` as usual,
+       and no count, capture or ``MISMATCH`` event
+   * - ``write_error_fatal``, ``flags_behind_fatal``
+     - the write response error flag and the group flags behind the check,
+       each with its copy: the cause on ``t + 2``, and for the error flag
+       ``BUS_ERROR`` never set
+   * - ``selftest_control_fatal``
+     - the self-test sequencer and its copy, idle and in the middle of a
+       self-test: ``CONFIG_PARITY`` on ``t + 2`` with no ``SELFTEST_DONE``
+       event before it
+   * - ``apb_flop_fatal``
+     - the transfer flops in a read's wait cycle, the response flops in its
+       response cycle, the write flops between S and W, and each group with
+       no transfer: an error response with ``prdata`` 0 on time, a read one
+       or two cycles late with its data when the transfer state is upset, a
+       write that takes no effect, a lone ``pready`` with an error, and
+       ``CONFIG_PARITY`` on ``t + 2``
+   * - ``command_flop_fatal``
+     - each ``CTRL`` and ``SELFTEST`` command flop, start pulse and copy
+       inverted in STOPPED, the self-test ones also after a finished
+       self-test: the state still STOPPED and ``SELFTEST`` unchanged at
+       ``[t + 1]``, and ``CONFIG_PARITY`` on ``t + 2``
+   * - ``port_upset_accepted``
+     - a write, a normal read and a device read held on the system port,
+       with the port register's address, data or parity inverted in the
+       cycle the system becomes ready: no request on the port, the write
+       never in memory, the device never read, later writes issued in order
+       and ``PORT_PARITY`` on ``t + 2``. The valid bit set on an empty
+       register repeats nothing
+   * - ``control_outputs_fatal``
+     - the recovery controller's ``mismatch_o``, ``rb_ack_o`` and ``fatal_o``
+       flops and one recorded cause inverted in STOPPED and in RUN: the
+       output inverted in the cycle after the upset, ``fatal_o`` kept high,
+       the cause bit read back from ``[t + 1]``, no event, and
+       ``CONTROL_PARITY`` on ``t + 2``
+   * - ``request_read_held``
+     - a normal read waiting at the buffer head behind a read the system
+       holds, with one bit of its entry inverted: ``REQUEST_PARITY`` on the
+       edge after it leaves, ``PORT_PARITY`` one edge later, and the read
+       never reaches the system
    * - ``compare_covered_upsets``
      - the parity of ``m_in_o``, the valid, fire and parity bits of every
        delay stage and the compare path's valid bits and their copies, each
@@ -1362,7 +1419,10 @@ FAILED, such as a corrected ECC error or a synchronizer disagreement.
        registers differ
 
 The summary also counts reported runs in which a write or device read
-differed from the fault-free run before the report. Detection coverage is
+differed from the fault-free run before the report, and lists, with its
+site, upset edge, duration and effect, every run in which a write or device
+read that the fault-free run did not make at that place in order reached the
+system before ``fatal_o`` rose. Detection coverage is
 (masked + reported) / injected, at least 99% required, and the probability
 of undetected unsafe failure is missed unsafe / injected. The values and
 formulas are the project's own, because the copy at hand of the thesis
@@ -1384,14 +1444,14 @@ Results
      - runs
      - share
    * - masked
-     - 497
-     - 24.85%
+     - 436
+     - 21.80%
    * - reported, recovered
-     - 1,035
-     - 51.75%
+     - 1,018
+     - 50.90%
    * - reported, failed
-     - 468
-     - 23.40%
+     - 546
+     - 27.30%
    * - missed, safe
      - 0
      - 0%
@@ -1400,9 +1460,9 @@ Results
      - 0%
 
 The fault-free run executes from edge 18 to edge 1,939 with 239 writes, 147
-normal reads and 61 device reads at the system port. The 4,669 sites weigh
-1,746.6 um2, and 677 of the upsets (34%) hit the safe-state words. No masked
-run moved an access in time.
+normal reads and 61 device reads at the system port. The 4,722 sites weigh
+1,766.7 um2, and 682 of the upsets (34%) hit the safe-state words. No masked
+run moved an access in time, and no run ended isolated.
 
 .. list-table::
    :header-rows: 1
@@ -1420,12 +1480,11 @@ run moved an access in time.
      - 0.00%
      - ``make campaign-lsc``
 
-In 5 of the reported runs a wrong access reached the system before
-``fatal_o`` rose. Each was an upset in the system port register
-(``u_bus.sys_addr_q``, ``u_bus.sys_wdata_q``) while it held a request that
-the system accepted on that edge. The parity of the port register is checked
-on every edge, so ``fatal_o`` rose within three edges of the upset, but the
-access itself had already left. The known issues list this case.
+No run let a write or device read that the fault-free run did not make reach
+the system before ``fatal_o`` rose, and no reported run had such an access
+before its report. The 15 upsets of the system port register all ended in
+FAILED, with the register's request held from the system by its parity
+check.
 
 Logic BIST controller
 =====================

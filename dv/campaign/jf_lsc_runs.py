@@ -109,12 +109,20 @@ def classify(golden, record):
         detail = "recovered"
     else:
         detail = "not recovered: " + ", ".join(e for e in effects if e not in ("reads", "status registers"))
-    early = [edge for (kind, edge, fields), (_, _, expected) in zip(
-        [line for line in record["trace"] if line[0] in "WD"], [line for line in golden["trace"] if line[0] in "WD"])
-        if fields != expected]
-    if early and early[0] < record["report"]:
+    wrong = first_wrong_access(golden, record)
+    if wrong is not None and wrong < record["report"]:
         detail += ", an access differed before the report"
     return "reported", detail
+
+
+# edge of the first write or device read that the fault-free run did not make at its place in order
+def first_wrong_access(golden, record):
+    expected = [(kind, fields) for kind, _, fields in golden["trace"] if kind in "WD"]
+    seen = [(kind, edge, fields) for kind, edge, fields in record["trace"] if kind in "WD"]
+    for index, (kind, edge, fields) in enumerate(seen):
+        if index >= len(expected) or expected[index] != (kind, fields):
+            return edge
+    return None
 
 
 def main():
@@ -160,8 +168,10 @@ def main():
             errors.append(f"run {run}: {error}")
             continue
         outcome, effect = classify(golden, record)
+        wrong = first_wrong_access(golden, record)
         rows.append({"run": run, "site": fault["site"], "edge": fault["edge"], "duration": int(fault["duration"]),
-                     "outcome": outcome, "effect": effect, "report": record["report"]})
+                     "outcome": outcome, "effect": effect, "report": record["report"], "fatal": record["fatal"],
+                     "wrong_access": -1 if wrong is None else wrong})
     if errors:
         print("\n".join(errors), file=sys.stderr)
         fail(f"{len(errors)} runs did not complete, so the campaign has no figure")
@@ -217,6 +227,17 @@ def main():
     for row in misses:
         lines.append(f"  {row['run']:4} {row['site']} e={row['edge']} d={row['duration']} {row['outcome']}: "
                      f"{row['effect']}")
+
+    # fatal_o is -1 in a run that never failed, so any wrong access counts there
+    before_fatal = [row for row in rows if row["wrong_access"] >= 0 and
+                    (row["fatal"] < 0 or row["wrong_access"] < row["fatal"])]
+    lines.append("")
+    lines.append(f"wrong write or device read at the system port before fatal_o ({len(before_fatal)}): "
+                 "run, site, upset edge, duration, access edge, report edge, fatal_o edge, class, effect")
+    for row in before_fatal:
+        lines.append(f"  {row['run']:4} {row['site']} e={row['edge']} d={row['duration']} "
+                     f"access={row['wrong_access']} report={row['report']} fatal={row['fatal']} "
+                     f"{row['outcome']}: {row['effect']}")
 
     text = "\n".join(lines) + "\n"
     with open(os.path.join(args.out, "summary.txt"), "w") as f:

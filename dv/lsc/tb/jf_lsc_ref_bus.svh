@@ -150,6 +150,15 @@
         request_bad = -1;
         bus_follow = 0;
         device_ready = 0;
+
+        // a normal read takes the register with the bad parity of its entry, so the port holds
+        // it from the system and PORT_PARITY follows one edge later
+        if (read_ready) begin
+          group_fatal_due[CAUSE_PORT_PARITY] = e + 2;
+          port_gated = 1;
+          port_lost  = head;
+          lose_request(head);
+        end
       end
 
       // a write passed over once takes the next free edge, as read_ready is low while it waits

@@ -188,11 +188,32 @@ package jf_lsc_ref_pkg;
   localparam int UPSET_GROUP = 4;
   localparam int UPSET_REQUEST = 5;
 
+  // what a deposit into a checked group may do before FAILED, by the specification's table of
+  // upsets before FAILED
+  localparam int EFFECT_NONE = 0;
+  localparam int EFFECT_BEATS = 1;
+  localparam int EFFECT_PORT = 2;
+  localparam int EFFECT_RESPONSE = 3;
+  localparam int EFFECT_PREADY = 4;
+  localparam int EFFECT_READ_ERROR = 5;
+  localparam int EFFECT_NO_WRITE = 6;
+  localparam int EFFECT_FREEZE = 7;
+  localparam int EFFECT_OWED = 8;
+  localparam int EFFECT_SELFTEST = 9;
+  localparam int EFFECT_BEAT_NOW = 10;
+  localparam int EFFECT_XFER = 11;
+  localparam int EFFECT_MISMATCH_OUT = 12;
+  localparam int EFFECT_RB_ACK_OUT = 13;
+  localparam int EFFECT_FATAL_OUT = 14;
+  localparam int EFFECT_CAUSE = 15;
+  localparam int EFFECT_WORD_SELECT = 16;
+
   typedef struct {
     int kind;
     int index;
     logic [CODE_W-1:0] mask;
     longint after;
+    int effect;
   } upset_t;
 
   class jf_lsc_ref_model;
@@ -493,6 +514,23 @@ package jf_lsc_ref_pkg;
       bus_path_reset();
       forced_mismatch_edge = -1000;
       forced_no_commit_edge = -1000;
+      apb_write_lost = 0;
+      response_bad_edge = -1000;
+      pready_flip_edge = -1000;
+      beats_unsure_from = -1000;
+      beats_unsure_until = -1000;
+      mismatch_unsure_edge = -1000;
+      port_gated = 0;
+      port_lost = -1;
+      selftest_open_edge = -1000;
+      mismatch_flip_edge = -1000;
+      rb_ack_flip_edge = -1000;
+      rb_ack_unsure_edge = -1000;
+      fatal_forced = 0;
+      cycle_hi_unsure = 0;
+      owed_due = -1000;
+      apb_late = 0;
+      apb_late_seen = -1;
     endfunction
 
     function bit is_dev(logic [31:0] addr);
@@ -521,15 +559,21 @@ package jf_lsc_ref_pkg;
       string beat;
       in_reset = e < 0;
       compares++;
-      expect_bit("mismatch_o", mismatch, s.mismatch);
-      expect_bit("fatal_o", fatal, s.fatal);
-      expect_bit("rb_ack_o", rb_ack, s.rb_ack);
+      // an upset output flop is inverted in the cycle after the upset and reloaded on the next edge
+      if (e != mismatch_unsure_edge)
+        expect_bit("mismatch_o", mismatch ^ (e == mismatch_flip_edge), s.mismatch);
+      expect_bit("fatal_o", fatal | fatal_forced, s.fatal);
+      if (e != rb_ack_unsure_edge) expect_bit("rb_ack_o", rb_ack ^ (e == rb_ack_flip_edge), s.rb_ack);
       if (!irq_unsure) expect_bit("irq_o", irq, s.irq);
       expect_bit("m_run_o", m_run, s.m_run);
       if (!m_in_unsure) expect_word("m_in_o", m_in, s.m_in);
-      expect_bit("m_restore_valid_o", restore_valid, s.m_restore_valid);
-      expect_bit("c_restore_valid_o", restore_valid, s.c_restore_valid);
-      if (restore_valid) begin
+      if (e >= beats_unsure_from && e <= beats_unsure_until) begin
+        // a beat built from an upset safe-state control is not predicted
+      end else begin
+        expect_bit("m_restore_valid_o", restore_valid, s.m_restore_valid);
+        expect_bit("c_restore_valid_o", restore_valid, s.c_restore_valid);
+      end
+      if (restore_valid && !(e >= beats_unsure_from && e <= beats_unsure_until)) begin
         expect_bit("m_restore_pc_o", restore_pc, s.m_restore_pc);
         expect_bit("c_restore_pc_o", restore_pc, s.c_restore_pc);
         if (!restore_pc) begin
@@ -542,8 +586,25 @@ package jf_lsc_ref_pkg;
           expect_word($sformatf("c_restore_data_o (%s)", beat), restore_data, s.c_restore_data);
         end
       end
-      expect_bit("pready", pready, s.pready);
-      if (pready && s.pready) begin
+      if (apb_late) begin
+        // a read whose transfer state was upset ends one or two cycles late, with its data
+        if (e == apb_start + 1) expect_bit("pready one cycle after the upset of the transfer state", 0,
+                                           s.pready);
+        else if (s.pready && apb_late_seen < 0) begin
+          apb_late_seen = e;
+          expect_bit($sformatf("pslverr (paddr 0x%03h) of the late read", apb_addr), 0, s.pslverr);
+          expect_word($sformatf("prdata (paddr 0x%03h) of the late read", apb_addr), apb_rdata,
+                      s.prdata, apb_rmask);
+        end else if (apb_late_seen < 0 && e >= apb_start + 3)
+          tb_error($sformatf("read of 0x%03h with its transfer state upset did not end by [%0d]",
+                             apb_addr, apb_start + 3));
+      end else expect_bit("pready", pready ^ (e == pready_flip_edge), s.pready);
+      if (apb_late) begin
+      end else if (e == response_bad_edge && s.pready) begin
+        // response flops that fail their parity answer with an error and no data
+        expect_bit("pslverr with the response flops upset", 1, s.pslverr);
+        expect_word("prdata with the response flops upset", 0, s.prdata);
+      end else if (pready && s.pready) begin
         expect_bit($sformatf("pslverr (paddr 0x%03h)", apb_addr), pslverr, s.pslverr);
         if (!apb_write)
           expect_word($sformatf("prdata (paddr 0x%03h)", apb_addr), prdata, s.prdata, prdata_mask);
@@ -709,6 +770,14 @@ package jf_lsc_ref_pkg;
     // a request on the system port at [e - 1], new or held from the cycle before
     function void port_edge(sample_t s);
       bit appeared;
+      if (port_gated) begin
+        if (s.sys_req_valid)
+          tb_error($sformatf("system request 0x%08h on the port after its register was upset",
+                             s.sys_req_addr));
+        port_held = 0;
+        if (s.sys_req_ready) port_gated = 0;
+        return;
+      end
       appeared = s.sys_req_valid && !port_held;
       if (s.sys_req_valid) begin
         if (port_held) begin
@@ -1026,14 +1095,23 @@ package jf_lsc_ref_pkg;
             mask[LSC_SELFTEST_DONE_BIT] = 0;
             mask[LSC_SELFTEST_PASS_BIT] = 0;
           end
+          if (selftest_open_edge >= 0) mask[LSC_SELFTEST_BUSY_BIT] = 0;
+          if (selftest_open_edge >= 0 && e >= selftest_open_edge + 2) begin
+            mask[LSC_SELFTEST_DONE_BIT] = 0;
+            mask[LSC_SELFTEST_PASS_BIT] = 0;
+          end
         end
         LSC_REG_IRQ_ENABLE: value = {25'h0, irq_enable};
         LSC_REG_IRQ_STATUS: begin
           value = {25'h0, irq_status};
           if (e - bus_error_edge <= 1) mask[EV_BUS_ERROR] = 0;
+          if (selftest_open_edge >= 0 && e >= selftest_open_edge + 2) mask[EV_SELFTEST_DONE] = 0;
         end
         LSC_REG_CYCLE_LO: value = 32'(e + 1);
-        LSC_REG_CYCLE_HI: value = cycle_hi_latch;
+        LSC_REG_CYCLE_HI: begin
+          value = cycle_hi_latch;
+          if (cycle_hi_unsure) mask = 0;
+        end
         default: value = 0;
       endcase
     endfunction
@@ -1214,8 +1292,15 @@ package jf_lsc_ref_pkg;
       pready = 0;
       pslverr = 0;
       completing = 0;
-      if (apb_busy && apb_write && e == apb_start + 1) begin
-        if (!apb_err) write_effect(apb_addr, apb_wdata, clear_events);
+      if (apb_late) begin
+        if (apb_late_seen >= 0 && e == apb_late_seen + 1) begin
+          apb_busy   = 0;
+          apb_late   = 0;
+          completing = 1;
+        end
+      end else if (apb_busy && apb_write && e == apb_start + 1) begin
+        if (!apb_err && !apb_write_lost) write_effect(apb_addr, apb_wdata, clear_events);
+        apb_write_lost = 0;
         apb_busy   = 0;
         completing = 1;
       end else if (apb_busy && !apb_write && e == apb_start + 1) begin
@@ -1262,6 +1347,10 @@ package jf_lsc_ref_pkg;
         last_correction_edge = e;
       end
       ecc_backlog += corrections;
+      if (e == owed_due) begin
+        ecc_backlog++;
+        set_events[EV_ECC_CORRECTED] = 1;
+      end
       if (ecc_backlog > 0 && !(break_kind == "ecc" && corrections > 0)) begin
         if (ecc_count != 32'hFFFF_FFFF) ecc_count++;
         ecc_backlog--;
@@ -1417,6 +1506,9 @@ package jf_lsc_ref_pkg;
       fatal = state == ST_FAILED;
       irq = |(status_before & enable_before);
       irq_unsure = e - bus_error_edge <= 2;
+      if (selftest_open_edge >= 0 && e >= selftest_open_edge + 3 &&
+          (status_before & enable_before & ~(7'h1 << EV_SELFTEST_DONE)) == 0)
+        irq_unsure = 1;
       m_in_unsure = hold_unsure || e == replay_release_edge + 1;
       m_in = hold ? 32'h0 : s.in & ((IN_W >= 32) ? 32'hFFFF_FFFF : ((32'h1 << IN_W) - 1));
 
@@ -1457,9 +1549,10 @@ package jf_lsc_ref_pkg;
     longint ecc_cleared = -1000;
 
     // a flip the test makes between edge after and the next, applied once the model took that edge
-    function void upset(int kind, int index, logic [CODE_W-1:0] mask, longint after);
+    function void upset(int kind, int index, logic [CODE_W-1:0] mask, longint after,
+                        int effect = EFFECT_NONE);
       upset_t u;
-      u = '{kind: kind, index: index, mask: mask, after: after};
+      u = '{kind: kind, index: index, mask: mask, after: after, effect: effect};
       if (after < e) tb_error($sformatf("model: upset after edge %0d reported late", after));
       else if (after == e) apply_upset(u);
       else upsets.push_back(u);
@@ -1473,8 +1566,12 @@ package jf_lsc_ref_pkg;
         UPSET_STATE_PARITY: state_parity_edge = e;
         UPSET_GROUP: begin
           // a group checked every edge, the restore beat on the next edge
+          // the beat register fails the pair on the edge of its check, the rest one edge later
           if (group_fatal_due[u.index] < 0)
-            group_fatal_due[u.index] = e + (u.index == CAUSE_RESTORE_PARITY ? 1 : 2);
+            group_fatal_due[u.index] = e + (u.index == CAUSE_RESTORE_PARITY &&
+                                            u.effect inside {EFFECT_NONE, EFFECT_BEAT_NOW} ? 1 : 2);
+          upset_effect(u.effect);
+          if (u.effect == EFFECT_CAUSE) cause ^= u.mask[FATAL_W-1:0];
         end
         UPSET_REQUEST: begin
           if (bus_buffer.size() == 0) tb_error("model: request buffer upset with the buffer empty");
@@ -1491,6 +1588,106 @@ package jf_lsc_ref_pkg;
           if (marked == 0) tb_error("model: store queue upset with no write queued");
         end
       endcase
+    endfunction
+
+    // what the upset can do before FAILED, for the flops the tests deposit into
+    bit apb_write_lost = 0;
+    longint response_bad_edge = -1000;
+    longint pready_flip_edge = -1000;
+    longint beats_unsure_from = -1000;
+    longint beats_unsure_until = -1000;
+    longint mismatch_unsure_edge = -1000;
+    bit port_gated = 0;
+    longint port_lost = -1;
+    longint selftest_open_edge = -1000;
+    longint mismatch_flip_edge = -1000;
+    longint rb_ack_flip_edge = -1000;
+    longint rb_ack_unsure_edge = -1000;
+    bit fatal_forced = 0;
+    bit cycle_hi_unsure = 0;
+    longint owed_due = -1000;
+    bit apb_late = 0;
+    longint apb_late_seen = -1;
+
+    function void upset_effect(int effect);
+      case (effect)
+        EFFECT_BEAT_NOW: begin
+          beats_unsure_from  = e;
+          beats_unsure_until = e;
+        end
+        EFFECT_BEATS: begin
+          // beats loaded on e + 1 and e + 2 come from the upset control
+          beats_unsure_from  = e + 1;
+          beats_unsure_until = e + 2;
+        end
+        EFFECT_PORT: begin
+          // the request in the register never reaches the system and counts as taken once the
+          // system is ready
+          bus_follow = 0;
+          if (bus_port >= 0) begin
+            port_gated = 1;
+            port_lost  = bus_port;
+            lose_request(bus_port);
+          end
+        end
+        EFFECT_RESPONSE: response_bad_edge = e;
+        EFFECT_PREADY: begin
+          response_bad_edge = e;
+          pready_flip_edge  = e;
+        end
+        EFFECT_READ_ERROR, EFFECT_WORD_SELECT: begin
+          // a word select turned into CYCLE_LO latches the upper half as that read would
+          if (effect == EFFECT_WORD_SELECT) cycle_hi_unsure = 1;
+          if (apb_busy && !apb_write && apb_start == e) begin
+            apb_err   = 1;
+            apb_rdata = 0;
+            apb_rmask = 32'hFFFF_FFFF;
+          end
+        end
+        EFFECT_NO_WRITE: if (apb_busy && apb_write && apb_start == e) apb_write_lost = 1;
+        EFFECT_FREEZE: begin
+          if (capture_pending && capture_edge == e) capture_pending = 0;
+        end
+        EFFECT_SELFTEST: if (selftest_open_edge < 0) selftest_open_edge = e;
+        EFFECT_MISMATCH_OUT: begin
+          mismatch_flip_edge   = e;
+          mismatch_unsure_edge = e + 1;
+        end
+        EFFECT_RB_ACK_OUT: begin
+          rb_ack_flip_edge   = e;
+          rb_ack_unsure_edge = e + 1;
+        end
+        EFFECT_FATAL_OUT: fatal_forced = 1;
+        EFFECT_OWED: begin
+          if (ecc_backlog != 0)
+            tb_error("model: an upset of the owed count with corrections owed is not predicted");
+          owed_due = e + 2;
+        end
+        EFFECT_XFER: begin
+          if (apb_busy && !apb_write && apb_start == e) begin
+            apb_late = 1;
+            apb_late_seen = -1;
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // A lost write is gone. A lost read stays in flight for the block, which counted it as
+    // taken, though no response will come.
+    function void lose_request(longint id);
+      longint keep[$];
+      sys_read_t r;
+      keep = writes_pending.find(x) with (x != id);
+      writes_pending = keep;
+      keep = reads_pending.find(x) with (x != id);
+      reads_pending = keep;
+      if (requests[id].write) requests[id].dropped = 1;
+      else begin
+        r.request = id;
+        r.drop = DROP_YES;
+        sys_reads.push_back(r);
+      end
     endfunction
 
     // SECDED outcome of a code word with these bits flipped

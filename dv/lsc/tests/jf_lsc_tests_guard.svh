@@ -57,12 +57,14 @@
   endfunction
 
   // one bit of a checked flop inverted just after edge after, with the cause it must raise
-  task deposit(int flop, int bit_index, longint after, int cause, bit follow_bus, string what);
+  task deposit(int flop, int bit_index, longint after, int cause, bit follow_bus, string what,
+               int effect = EFFECT_NONE);
     if (after < next_edge()) begin
       tb_error($sformatf("testbench: deposit into %s after edge %0d asked at edge %0d", what, after,
                          next_edge()));
       return;
     end
+    tb_note($sformatf("deposit into %s after edge %0d", what, after));
     deposit_flop = flop;
     deposit_bit = bit_index;
     deposit_edge = after;
@@ -70,7 +72,8 @@
     deposit_pending = 1;
     if (!follow_bus) model.bus_follow = 0;
     if (flop == FLOP_REQ_HEAD_PARITY) model.upset(UPSET_REQUEST, 0, '0, after);
-    else model.upset(UPSET_GROUP, cause, '0, after);
+    else model.upset(UPSET_GROUP, cause, effect == EFFECT_CAUSE ? CODE_W'(1) << bit_index : '0, after,
+                     effect);
     at_edge(after + 1);
     if (deposit_pending || deposit_done != after) begin
       tb_error($sformatf("testbench: %s was not deposited just after edge %0d", what, after));
@@ -79,17 +82,20 @@
   endtask
 
   // FAILED with the cause on its edge, fatal_o from the model's compare, nothing issued after
-  task guard_failed(int cause, longint failed, string what);
+  task guard_failed(int cause, longint failed, string what, int also = -1);
+    logic [31:0] status;
     tick(4);
     check_eq($sformatf("%s: FAILED entered", what), failed, model.failed_edge);
     check_eq($sformatf("%s: state", what), ST_FAILED, model.state);
-    rd_check(LSC_REG_STATUS, status_with(ST_FAILED, cause), STATUS_STATE_AND_CAUSES);
+    status = status_with(ST_FAILED, cause);
+    if (also >= 0) status |= status_with(ST_FAILED, also);
+    rd_check(LSC_REG_STATUS, status, STATUS_STATE_AND_CAUSES);
     rd_check(LSC_REG_IRQ_STATUS, 32'h1 << EV_FATAL, 32'h1 << EV_FATAL);
     vif.rb_req = 1;
     tick(SW + 20);
     vif.rb_req = 0;
     tick(10);
-    rd_check(LSC_REG_STATUS, status_with(ST_FAILED, cause), STATUS_STATE_AND_CAUSES);
+    rd_check(LSC_REG_STATUS, status, STATUS_STATE_AND_CAUSES);
     model.final_check();
     measure($sformatf("%s: FAILED on %0d", what, failed));
   endtask
@@ -107,12 +113,13 @@
   endtask
 
   // one deposit in STOPPED, and one in RUN under traffic
-  task guard_pass(int flop, int bit_index, int cause, bit traffic, bit follow_bus, string what);
+  task guard_pass(int flop, int bit_index, int cause, bit traffic, bit follow_bus, string what,
+                  int effect = EFFECT_NONE);
     longint after;
     if (traffic) guard_traffic();
     else upset_bring_up();
     after = next_edge() + 1;
-    deposit(flop, bit_index, after, cause, follow_bus, what);
+    deposit(flop, bit_index, after, cause, follow_bus, what, effect);
     guard_failed(cause, after + 2, $sformatf("%s, %s", what, traffic ? "RUN" : "STOPPED"));
   endtask
 
@@ -175,9 +182,10 @@
   endtask
 
   task test_port_parity_fatal();
-    guard_pass(FLOP_SYS_PARITY, 0, CAUSE_PORT_PARITY, 1, 1, "system port parity");
-    guard_pass(FLOP_SYS_PARITY, 0, CAUSE_PORT_PARITY, 0, 1, "system port parity");
-    guard_pass(FLOP_SYS_ADDR, 2, CAUSE_PORT_PARITY, 0, 1, "sys_addr_q[2] with the port empty");
+    guard_pass(FLOP_SYS_PARITY, 0, CAUSE_PORT_PARITY, 1, 1, "system port parity", EFFECT_PORT);
+    guard_pass(FLOP_SYS_PARITY, 0, CAUSE_PORT_PARITY, 0, 1, "system port parity", EFFECT_PORT);
+    guard_pass(FLOP_SYS_ADDR, 2, CAUSE_PORT_PARITY, 0, 1, "sys_addr_q[2] with the port empty",
+               EFFECT_PORT);
   endtask
 
   task test_read_parity_fatal();
@@ -208,6 +216,9 @@
     // deposit breaks until the next reset.
     checkers_off = 1;
     guard_pass(FLOP_CTRL_FREEZE, 0, CAUSE_CONTROL_PARITY, 0, 1, "freeze_mismatch_q");
+
+    // no count, capture or MISMATCH event before or after FAILED
+    read_back();
   endtask
 
   // the beat register is checked on the next edge, so a restore that would end there fails

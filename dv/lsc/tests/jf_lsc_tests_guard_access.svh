@@ -44,7 +44,65 @@
         tests.FLOP_FLAG_VALID_COPY: dut.u_cmp.flag_valid_copy_n_q = !dut.u_cmp.flag_valid_copy_n_q;
         tests.FLOP_CHK_VALID: dut.u_cmp.chk_valid_q = !dut.u_cmp.chk_valid_q;
         tests.FLOP_CHK_VALID_COPY: dut.u_cmp.chk_valid_copy_n_q = !dut.u_cmp.chk_valid_copy_n_q;
-        default: ;
+        tests.FLOP_SAFE_STEP: dut.u_ckpt.step_q = dut.u_ckpt.step_q ^ 1'b1;
+        tests.FLOP_SAFE_SCRUB_PTR: dut.u_ckpt.scrub_ptr_q = dut.u_ckpt.scrub_ptr_q ^ 1'b1;
+        tests.FLOP_SAFE_READ_VALID: dut.u_ckpt.read_valid_q = dut.u_ckpt.read_valid_q ^ 1'b1;
+        tests.FLOP_SAFE_READ_SCRUB: dut.u_ckpt.read_scrub_q = dut.u_ckpt.read_scrub_q ^ 1'b1;
+        tests.FLOP_SAFE_READ_BEAT: dut.u_ckpt.read_beat_q = dut.u_ckpt.read_beat_q ^ 1'b1;
+        tests.FLOP_SAFE_READ_ZERO: dut.u_ckpt.read_zero_q = dut.u_ckpt.read_zero_q ^ 1'b1;
+        tests.FLOP_SAFE_READ_ADDR: dut.u_ckpt.read_addr_q = dut.u_ckpt.read_addr_q ^ 1'b1;
+        tests.FLOP_SAFE_READ_STALE: dut.u_ckpt.read_stale_q = dut.u_ckpt.read_stale_q ^ 1'b1;
+        tests.FLOP_SAFE_INITIALIZED: dut.u_ckpt.initialized_q = dut.u_ckpt.initialized_q ^ 1'b1;
+        tests.FLOP_SAFE_OWED: dut.u_ckpt.owed_q = dut.u_ckpt.owed_q ^ 1'b1;
+        tests.FLOP_SAFE_COPY: dut.u_ckpt.control_copy_n_q = dut.u_ckpt.control_copy_n_q ^ 1'b1;
+        tests.FLOP_RESTORE_PC: dut.u_ckpt.restore_pc_q = dut.u_ckpt.restore_pc_q ^ 1'b1;
+        tests.FLOP_FREEZE_COPY:
+        dut.u_ctrl.freeze_mismatch_n_q = dut.u_ctrl.freeze_mismatch_n_q ^ 1'b1;
+        tests.FLOP_BUS_ERROR: dut.u_bus.bus_error_q = dut.u_bus.bus_error_q ^ 1'b1;
+        tests.FLOP_BUS_ERROR_COPY: dut.u_bus.bus_error_n_q = dut.u_bus.bus_error_n_q ^ 1'b1;
+        tests.FLOP_SELFTEST_BUSY: dut.u_cmp.busy_q = dut.u_cmp.busy_q ^ 1'b1;
+        tests.FLOP_SELFTEST_STEP: dut.u_cmp.step_q = dut.u_cmp.step_q ^ 1'b1;
+        tests.FLOP_SELFTEST_PASS: dut.u_cmp.pass_q = dut.u_cmp.pass_q ^ 1'b1;
+        tests.FLOP_SELFTEST_COPY:
+        dut.u_cmp.selftest_copy_n_q = dut.u_cmp.selftest_copy_n_q ^ 1'b1;
+        tests.FLOP_XFER: dut.u_regs.xfer_q = dut.u_regs.xfer_q ^ 1'b1;
+        tests.FLOP_RD_WORD: dut.u_regs.rd_word_q = dut.u_regs.rd_word_q ^ 1'b1;
+        tests.FLOP_READ_BAD: dut.u_regs.read_bad_q = dut.u_regs.read_bad_q ^ 1'b1;
+        tests.FLOP_XFER_PARITY: dut.u_regs.xfer_parity_q = dut.u_regs.xfer_parity_q ^ 1'b1;
+        tests.FLOP_PREADY: dut.u_regs.pready_q = dut.u_regs.pready_q ^ 1'b1;
+        tests.FLOP_PSLVERR: dut.u_regs.pslverr_q = dut.u_regs.pslverr_q ^ 1'b1;
+        tests.FLOP_PRDATA:
+        dut.u_regs.prdata_q[tests.deposit_bit] = !dut.u_regs.prdata_q[tests.deposit_bit];
+        tests.FLOP_RESPONSE_PARITY:
+        dut.u_regs.response_parity_q = dut.u_regs.response_parity_q ^ 1'b1;
+        tests.FLOP_WR: dut.u_regs.wr_q = dut.u_regs.wr_q ^ 1'b1;
+        tests.FLOP_WR_WORD: dut.u_regs.wr_word_q = dut.u_regs.wr_word_q ^ 1'b1;
+        tests.FLOP_WR_DATA:
+        dut.u_regs.wr_data_q[tests.deposit_bit] = !dut.u_regs.wr_data_q[tests.deposit_bit];
+        tests.FLOP_WRITE_PARITY: dut.u_regs.write_parity_q = dut.u_regs.write_parity_q ^ 1'b1;
+        tests.FLOP_CMD_START: dut.u_regs.cmd_start_q = dut.u_regs.cmd_start_q ^ 1'b1;
+        tests.FLOP_CMD_START_COPY: dut.u_regs.cmd_start_n_q = dut.u_regs.cmd_start_n_q ^ 1'b1;
+        tests.FLOP_CMD_SELFTEST: dut.u_regs.cmd_selftest_q = dut.u_regs.cmd_selftest_q ^ 1'b1;
+        tests.FLOP_CMD_SELFTEST_COPY:
+        dut.u_regs.cmd_selftest_n_q = dut.u_regs.cmd_selftest_n_q ^ 1'b1;
+        tests.FLOP_START: dut.u_regs.start_q = dut.u_regs.start_q ^ 1'b1;
+        tests.FLOP_START_COPY: dut.u_regs.start_n_q = dut.u_regs.start_n_q ^ 1'b1;
+        tests.FLOP_SELFTEST_START:
+        dut.u_regs.selftest_start_q = dut.u_regs.selftest_start_q ^ 1'b1;
+        tests.FLOP_SELFTEST_START_COPY:
+        dut.u_regs.selftest_start_n_q = dut.u_regs.selftest_start_n_q ^ 1'b1;
+        tests.FLOP_FLAGS_BEHIND: dut.u_regs.flags_behind_q = dut.u_regs.flags_behind_q ^ 1'b1;
+        tests.FLOP_FLAGS_BEHIND_COPY:
+        dut.u_regs.flags_behind_n_q = dut.u_regs.flags_behind_n_q ^ 1'b1;
+        tests.FLOP_SYS_WDATA:
+        dut.u_bus.sys_wdata_q[tests.deposit_bit] = !dut.u_bus.sys_wdata_q[tests.deposit_bit];
+        tests.FLOP_SYS_VALID: dut.u_bus.sys_valid_q = dut.u_bus.sys_valid_q ^ 1'b1;
+        tests.FLOP_CTRL_MISMATCH: dut.u_ctrl.mismatch_q = dut.u_ctrl.mismatch_q ^ 1'b1;
+        tests.FLOP_CTRL_FATAL: dut.u_ctrl.fatal_q = dut.u_ctrl.fatal_q ^ 1'b1;
+        tests.FLOP_CTRL_RB_ACK: dut.u_ctrl.rb_ack_q = dut.u_ctrl.rb_ack_q ^ 1'b1;
+        tests.FLOP_CTRL_CAUSE:
+        dut.u_ctrl.cause_q[tests.deposit_bit] = !dut.u_ctrl.cause_q[tests.deposit_bit];
+        default: tb_error($sformatf("testbench: no access to flop %0d", tests.deposit_flop));
       endcase
       tests.deposit_done = edge_num;
       tests.deposit_pending = 0;

@@ -196,6 +196,7 @@ package jf_lsc_tests_pkg;
     `include "jf_lsc_tests_wait.svh"
     `include "jf_lsc_tests_guard.svh"
     `include "jf_lsc_tests_covered.svh"
+    `include "jf_lsc_tests_control.svh"
 
     task finish_test();
       if (finished) return;
@@ -305,6 +306,16 @@ package jf_lsc_tests_pkg;
         "reset_sync_release": test_reset_sync_release();
         "reset_pulse": test_reset_pulse();
         "compare_covered_upsets": test_compare_covered_upsets();
+        "safe_control_fatal": test_safe_control_fatal();
+        "freeze_copy_fatal": test_freeze_copy_fatal();
+        "write_error_fatal": test_write_error_fatal();
+        "selftest_control_fatal": test_selftest_control_fatal();
+        "apb_flop_fatal": test_apb_flop_fatal();
+        "command_flop_fatal": test_command_flop_fatal();
+        "flags_behind_fatal": test_flags_behind_fatal();
+        "port_upset_accepted": test_port_upset_accepted();
+        "request_read_held": test_request_read_held();
+        "control_outputs_fatal": test_control_outputs_fatal();
         default: tb_error($sformatf("unknown test '%s'", name));
       endcase
     endtask
