@@ -571,6 +571,19 @@ module jf_lsc_bus_formal #(
     end
   end
 
+  logic parity_ok;
+  always @* begin
+    parity_ok = !u_dut.port_bad &&
+        (!u_dut.u_reqbuf.head_valid_q || !(^u_dut.u_reqbuf.head_q)) &&
+        (!u_dut.u_reqbuf.tail_valid_q || !(^u_dut.u_reqbuf.tail_q));
+    for (int i = 0; i < STORE_DEPTH; i++) begin
+      if (u_dut.store_valid_q[i] &&
+          (u_dut.store_parity_q[i] != ^{1'b1, u_dut.store_addr_q[i], u_dut.store_wdata_q[i],
+                                       u_dut.store_strb_q[i]}))
+        parity_ok = 1'b0;
+    end
+  end
+
   always @* begin
     if (INVARIANTS && rst_n && !first) begin
       inv_store_count :
@@ -580,6 +593,7 @@ module jf_lsc_bus_formal #(
               WTAG_W'(u_dut.checked_q) == WTAG_W'(write_check - write_base) &&
               WTAG_W'(u_dut.released_q) == WTAG_W'(write_release - write_base));
       inv_store_slots : assert (slots_ok == '1);
+      inv_parity : assert (parity_ok);
 
       // Buffered writes follow the queue in tag order, each owes the core the
       // reads before it, and one behind a read is not retired.

@@ -206,7 +206,9 @@ module jf_lsc_ctrl_formal #(
               u_ctrl_timing_checker.other ==
               8'(u_ckpt.step_q) + 8'(u_ctrl_timing_checker.from_run)));
       p_restore_done :
-      assert (state != ST_RESTORE || u_ckpt.restore_done_q == (u_ckpt.step_q == 7'(STATE_WORDS + 2)));
+      assert (state != ST_RESTORE || u_ckpt.restore_pc_q == (u_ckpt.step_q == 7'(STATE_WORDS + 2)));
+      p_ckpt_copy : assert (u_ckpt.control_copy_n_q == ~u_ckpt.control_q && !u_ckpt.control_err_q);
+      p_freeze_copy : assert (u_ctrl.freeze_mismatch_n_q == !u_ctrl.freeze_mismatch_q);
       p_step_copy : assert (u_ckpt.u_ckpt_checker.step == 8'(u_ckpt.step_q));
       p_restore_parity : assert (!restore_err);
       p_control_parity :
