@@ -31,8 +31,9 @@ module jf_mutant_lsc_ckpt_env #(
   localparam integer ADDR_W = $clog2(STATE_WORDS);
   localparam integer STEP_W = 7;
   localparam integer OWED_W = 4;
-  localparam integer OBSERVED_W = CODE_W + STEP_W + 2 * ADDR_W + 6 + OWED_W + 4 + IDX_W +
-      WORD_W + (STATE_WORDS + 1) * CODE_W;
+  localparam integer CONTROL_W = STEP_W + 2 * ADDR_W + 6 + OWED_W;
+  localparam integer OBSERVED_W = CODE_W + STEP_W + 2 * ADDR_W + 6 + OWED_W + 3 + IDX_W +
+      WORD_W + CONTROL_W + 1 + (STATE_WORDS + 1) * CODE_W;
 
   input wire clk;
   input wire rst_n;
@@ -78,8 +79,9 @@ module jf_mutant_lsc_ckpt_env #(
   wire peek_restore_pc;
   wire [IDX_W-1:0] peek_restore_idx;
   wire [WORD_W-1:0] peek_restore_data;
-  wire peek_restore_done;
   wire peek_restore_parity;
+  wire [CONTROL_W-1:0] peek_control_copy_n;
+  wire peek_control_err;
   wire [STATE_WORDS*CODE_W-1:0] peek_ram;
   wire [CODE_W-1:0] peek_ram_read;
 
@@ -101,8 +103,9 @@ module jf_mutant_lsc_ckpt_env #(
     peek_restore_pc,
     peek_restore_idx,
     peek_restore_data,
-    peek_restore_done,
     peek_restore_parity,
+    peek_control_copy_n,
+    peek_control_err,
     peek_ram,
     peek_ram_read
   };

@@ -25,6 +25,7 @@ module jf_mutant_lsc_cmp_env #(
     selftest_busy_o,
     selftest_done_o,
     selftest_pass_o,
+    selftest_err_o,
     observed_o
 );
 
@@ -38,7 +39,7 @@ module jf_mutant_lsc_cmp_env #(
   localparam integer CTL_W = 5 + IDX_W;
   localparam integer STEP_W = 6;
   localparam integer OBSERVED_W = 2 * PAD_W + 4 + NUM_GROUPS + 2 + 2 * (CTL_W + 1 + 2 * CODE_W) +
-      2 + 1 + STEP_W + 1 + 4;
+      2 + 1 + STEP_W + 1 + 4 + STEP_W + 2;
 
   input wire clk;
   input wire rst_n;
@@ -64,6 +65,7 @@ module jf_mutant_lsc_cmp_env #(
   output wire selftest_busy_o;
   output wire selftest_done_o;
   output wire selftest_pass_o;
+  output wire selftest_err_o;
   output wire [OBSERVED_W-1:0] observed_o;
 
   // The proof starts in reset, and the register is the only one with an
@@ -99,6 +101,7 @@ module jf_mutant_lsc_cmp_env #(
   wire peek_flag_valid_copy_n;
   wire peek_chk_valid_copy_n;
   wire peek_lag_err;
+  wire [STEP_W+1:0] peek_selftest_copy_n;
   wire flag_valid;
   wire [CODE_W-1:0] chk_ret_data;
   wire [CODE_W-1:0] chk_ret_pc;
@@ -141,7 +144,8 @@ module jf_mutant_lsc_cmp_env #(
     peek_valid_copy_n,
     peek_flag_valid_copy_n,
     peek_chk_valid_copy_n,
-    peek_lag_err
+    peek_lag_err,
+    peek_selftest_copy_n
   };
 
   jf_lsc_cmp #(
@@ -170,7 +174,8 @@ module jf_mutant_lsc_cmp_env #(
       .chk_ret_pc_o    (chk_ret_pc),
       .selftest_busy_o (selftest_busy_o),
       .selftest_done_o (selftest_done_o),
-      .selftest_pass_o (selftest_pass_o)
+      .selftest_pass_o (selftest_pass_o),
+      .selftest_err_o  (selftest_err_o)
   );
 
 endmodule

@@ -28,8 +28,9 @@ connect -nounset -set peek_restore_valid u_ckpt.restore_valid_q
 connect -nounset -set peek_restore_pc u_ckpt.restore_pc_q
 connect -nounset -set peek_restore_idx u_ckpt.restore_idx_q
 connect -nounset -set peek_restore_data u_ckpt.restore_data_q
-connect -nounset -set peek_restore_done u_ckpt.restore_done_q
 connect -nounset -set peek_restore_parity u_ckpt.restore_parity_q
+connect -nounset -set peek_control_copy_n u_ckpt.control_copy_n_q
+connect -nounset -set peek_control_err u_ckpt.control_err_q
 connect -nounset -set peek_ram_read u_ckpt.u_ram.g_flops.rd_data_q
 connect -nounset -set peek_ram[38:0] u_ckpt.u_ram.g_flops.mem_q[0]
 connect -nounset -set peek_ram[77:39] u_ckpt.u_ram.g_flops.mem_q[1]

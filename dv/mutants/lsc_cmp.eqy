@@ -40,6 +40,7 @@ connect -nounset -set peek_valid_copy_n u_cmp.valid_copy_n_q
 connect -nounset -set peek_flag_valid_copy_n u_cmp.flag_valid_copy_n_q
 connect -nounset -set peek_chk_valid_copy_n u_cmp.chk_valid_copy_n_q
 connect -nounset -set peek_lag_err u_cmp.lag_err_q
+connect -nounset -set peek_selftest_copy_n u_cmp.selftest_copy_n_q
 prep -top jf_mutant_lsc_cmp_env
 
 [match *]
