@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# usage: [BUILD=dir] [JOBS=n] [BUILD_JOBS=n] [TIMEOUT=s] [KEEP=1] dv/mutants/run.sh [id ...]
+# usage: [BUILD=dir] [JOBS=n] [BUILD_JOBS=n] [TIMEOUT=s] [EQY_TIMEOUT=s] [KEEP=1] dv/mutants/run.sh [id ...]
 #
 # Each mutant's copy and objects are removed once its result is written, and
 # the unmutated objects at the end, so that a run holds at most one build per
@@ -15,6 +15,8 @@ table=$(realpath -m "${TABLE:-dv/mutants/mutants.tsv}")
 build=$(realpath -m "${BUILD:-build/mutants}")
 jobs=${JOBS:-$(nproc)}
 limit=${TIMEOUT:-600}
+# the pdr proofs take up to six minutes alone and longer beside a busy CI run
+eqy_limit=${EQY_TIMEOUT:-1800}
 base=$build/base
 snapshot=$base/src
 
@@ -193,7 +195,7 @@ one() {
       report NOT-PROVED "dv/mutants/$config.eqy is missing"
       return
     fi
-    (cd "$dir" && timeout "$limit" eqy -f -j "$BUILD_JOBS" -d eqy "dv/mutants/$config.eqy") > "$dir/eqy.log" 2>&1
+    (cd "$dir" && timeout "$eqy_limit" eqy -f -j "$BUILD_JOBS" -d eqy "dv/mutants/$config.eqy") > "$dir/eqy.log" 2>&1
     if [ -f "$dir/eqy/PASS" ] && grep -q "Successfully proved designs equivalent" "$dir/eqy.log"; then
       report EQUIVALENT
     else
