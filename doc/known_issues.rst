@@ -10,10 +10,6 @@ the mutants or reading, and limits of the checks, each with its reason.
 
    * - issue
      - reason
-   * - The ``make pnr-lsc`` figures are from jf_lsc before every flop group
-       was checked. The synthesis was rerun on the final RTL (+17.5 ps setup
-       at WC), the layout was not.
-     - The layout needs the machine to itself, at the start of a session.
    * - In ``make campaign`` and ``make campaign-long`` 32 reported runs had
        an output differ from the golden run before the internal fault was
        reported.

@@ -862,7 +862,7 @@ and mutants, for the three blocks. On a clean clone with 8 cores and an empty
 failed, and ``lsc_control_flop_fatal`` failed as listed on its three builds.
 Coverage was met for Jackfish-FCU and jf_lsc, 37 of 37 proofs passed, and
 every live mutant row was killed, proved equivalent or waived: 30 of
-Jackfish-FCU's, 39 of jf_lsc's and 30 of jf_lbist's.
+Jackfish-FCU's, 45 of jf_lsc's and 37 of jf_lbist's.
 
 Measured results
 ================
@@ -1168,18 +1168,23 @@ Mutants of jf_lsc
 
 ``dv/mutants/lsc_mutants.tsv`` holds jf_lsc's own deliberate bugs, drawn
 with the same script and committed before any run. The first 30 rows, 15 in
-control logic and 15 in data, were drawn with the first version, and rows 31
-to 42 were appended for the write wait and the protection logic. Rows 12, 28
-and 31 left the table because their lines are gone, so 39 rows are live.
-``make mutants`` runs them after Jackfish-FCU's table. 32 are killed by their
-tests (the jf_lsc top-level tests or the bus unit testbench). Five reset
-values that no logic reads before it loads them are proved equivalent with
-eqy from reset at the smallest sizes, with k-induction of depth 2: rows 13,
-27 and 41 by ``lsc_ckpt.eqy`` and ``lsc_cmp.eqy``, and rows 38 and 39 by
-``lsc_reqbuf_entry.eqy``, which compares the request buffer's entries only
-while they are valid and feeds the buffer a pop only with a valid head (the
-bus checker asserts this in the tests and the bus proofs). Rows 35 and 42 are
-waived with their reasons in the table.
+control logic and 15 in data, were drawn with the first version, rows 31 to
+42 were appended for the write wait and the protection logic, and rows 43 to
+48 for the copies and checks of the last flop groups. Rows 12, 28 and 31
+left the table because their lines are gone, so 45 rows are live. Rows whose
+statement a later change replaced were pointed at the statement that now
+does the same job, with the same change. ``make mutants`` runs them after
+Jackfish-FCU's table. 41 are killed by their tests (the jf_lsc top-level
+tests or the bus unit testbench). Four reset values that no logic reads
+before it loads them are proved equivalent with eqy from reset at the
+smallest sizes, with k-induction of depth 2: rows 27 and 41 by
+``lsc_cmp.eqy``, and rows 38 and 39 by ``lsc_reqbuf_entry.eqy``, which
+compares the request buffer's entries only while they are valid and feeds
+the buffer a pop only with a valid head (the bus checker asserts this in the
+tests and the bus proofs). Row 13, proved equivalent before, is killed now,
+because the safe state's inverted control copy sees the changed reset value
+on the first edge, and rows 35 and 42, waived before, are killed for the same
+reason by their copies. None is waived.
 
 Coverage of jf_lsc
 ------------------
@@ -1281,25 +1286,30 @@ on the direct paths from the core inputs to their flops.
      - ``make synth-lsc``
      - ``make pnr-lsc``
    * - worst setup slack, WC
-     - +180.2 ps (ideal clock)
-     - +48.8 ps
+     - +90.4 ps (ideal clock)
+     - +35.3 ps
    * - worst hold slack, BC
      - +15.0 ps (ideal clock)
-     - +10.6 ps (+6.9 ps at WC)
+     - +7.5 ps (+2.4 ps at WC)
    * - cells
-     - 21,618, with 4,336 flops
-     - 25,667 without fill, with 1,469 repair buffers
+     - 24,566, with 4,722 flops
+     - 29,162 without fill, with 1,745 repair buffers
    * - area
-     - 3,240 um2
-     - 3,524 um2, 44% utilization
+     - 3,697 um2
+     - 4,019 um2, 44% utilization
    * - routing
      -
      - every net routed, 0 router violations
 
-Both ran on the RTL of this release. Detailed routing took 59 minutes on 4
-threads at 8.5 GB peak. After routing, the worst setup path runs from the
-check register into a safe-state word (the commit write), and the worst hold
-path from a core output into the first stage of the delay line.
+Both ran on the RTL of this release, with every flop group in a class. The
+layout took 29 minutes on 8 threads, with detailed routing at 10.1 GB peak,
+alone on the machine. An earlier layout of the same session, on the RTL
+before the last flop groups were checked, routed every net with no
+violation but missed setup at WC by 9.4 ps, from the store queue's read
+pointer through the read multiplexer and a parity tree into the port
+register's parity flop. The port parity is now carried from the entry that
+loads the register instead of being computed from the multiplexed data,
+which took that tree off the path.
 
 Upset campaign of jf_lsc
 ------------------------

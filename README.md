@@ -211,11 +211,11 @@ jf_lsc:
 | request rate, no same-word hold | one per cycle | 1.000 for read bursts and for alternating reads and writes at default and max. At min, `MAX_READS` 1 bounds reads to one per read latency plus one cycle: 0.333 for read bursts and 0.667 alternating, at latency 2 | `make test`, `lsc_throughput_reads` |
 | restore time, idle bus | D + STATE_WORDS + 3 from FROZEN, D = 1 | 20, 44 and 68 cycles at 16, 40 and 64 words, exact | `make test`, `lsc_restore_time` |
 | write wait behind reads | a cleared write that loses the port to a read takes the next free edge | every write issued on the first free port edge, or on the next after a read took the first, in an unbroken run of 48 reads at `MAX_READS` 1, 4 and 8 | `make test`, `lsc_write_wait_reads` |
-| upsets masked or reported | 99% of 2,000 | 100.00%: 497 masked, 1,035 reported and recovered by rollback, 468 reported and failed, no miss, durations Weibull with shape 0.8 and a scale of one 800 MHz period. In 5 reported runs a wrong access reached the system before `fatal_o`, see `doc/known_issues.rst` | `make campaign-lsc` |
-| mutants killed or proved equivalent | 30 | 39 of 39 live rows (30 drawn first, 12 for the new logic, 3 gone): 32 killed by their tests, 5 proved equivalent with eqy, 2 waived with their reasons | `make mutants` |
-| clock, default build, slow corner | 800 MHz | worst setup slack +17.5 ps at WC and hold slack +15.0 ps at BC, ideal clock, before placement | `make synth` (`synth-lsc`) |
-| size, default build | | 23,720 cells, 4,671 flops, 3,595 um2 (synthesized with `-noabc`) | `make synth` (`synth-lsc`) |
-| layout, default build | every net routed, no DRC, no negative slack at WC and BC | on jf_lsc before every flop group was checked, not yet rerun: every net routed, 0 router DRC violations, worst setup slack +48.8 ps at WC and +371.4 ps at BC, worst hold slack +10.6 ps at BC and +6.9 ps at WC, 25,667 cells (without fill), 3,524 um2, 44% utilization | `make pnr` (`pnr-lsc`) |
+| upsets masked or reported | 99% of 2,000 | 100.00%: 436 masked, 1,018 reported and recovered by rollback, 546 reported and failed, no miss, durations Weibull with shape 0.8 and a scale of one 800 MHz period. No run let a wrong write or device read reach the system before `fatal_o` | `make campaign-lsc` |
+| mutants killed or proved equivalent | 30, at most 2 waived | 45 of 45 live rows (30 drawn first, 12 and then 6 for the new logic, 3 gone): 41 killed by their tests, 4 proved equivalent with eqy, none waived | `make mutants` |
+| clock, default build, slow corner | 800 MHz | worst setup slack +90.4 ps at WC and hold slack +15.0 ps at BC, ideal clock, before placement | `make synth` (`synth-lsc`) |
+| size, default build | | 24,566 cells, 4,722 flops, 3,697 um2 (synthesized with `-noabc`) | `make synth` (`synth-lsc`) |
+| layout, default build | every net routed, no DRC, no negative slack at WC and BC | every net routed, 0 router DRC violations, worst setup slack +35.3 ps at WC and +333.6 ps at BC, worst hold slack +7.5 ps at BC and +2.4 ps at WC, 29,162 cells (without fill), 4,019 um2, 44% utilization | `make pnr` (`pnr-lsc`) |
 | line and branch coverage of jf_lsc's `rtl/` | 90% each | 99.3% of lines (138 of 139), 97.7% of branches (214 of 219, 2 points excluded with reasons), 53 of 53 cover points, with the two runs of the listed known failure `lsc_control_flop_fatal` left out | `make coverage` |
 | proofs | | 14 of 14 of jf_lsc's tasks pass: store queue order, once-only and check-before-issue, a passed-over write issued at the next free port edge, safe state changed only by clean commits, exact restore time and bounded recovery, final states left only by reset, at small sizes | `make formal` |
 
