@@ -115,13 +115,18 @@ the mutants or reading, and limits of the checks, each with its reason.
        be found. The scrub pointer order, the ``SCRUB_EN`` and initialized
        gating and the ``ECC_CORRECTED`` count are checked only in the tests.
      - Proofs at small sizes, written in one pass.
-   * - Three branch points of jf_lsc are never hit: the correction backlog
-       of the safe state saturating at 15, which needs a flipped PC bit held
-       while the scrubber corrects 16 words, and the carry into the upper
-       half of the cycle counter and the mismatch cycle's borrow, which need
-       2^32 cycles.
-     - No test holds that many corrections, and the cycle counter is not in
-       the specification's test access table, so it cannot be preset.
+   * - One line and five branch points of jf_lsc are never hit. The line is
+       the branch of the control parity for a write of ``CTRL`` and
+       ``IRQ_ENABLE`` on the same edge, which cannot happen because a write
+       selects one word, so it is dead code and should be removed. The
+       branches are the correction backlog of the safe state saturating at
+       15, which needs a flipped PC bit held while the scrubber corrects 16
+       words, and the carry into the upper half of the cycle counter and
+       its inverted copy and the mismatch cycle's borrow and its inverted
+       copy, which need 2^32 cycles.
+     - Found in ``make coverage``. No test holds that many corrections, and
+       the cycle counter is not in the specification's test access table,
+       so it cannot be preset.
    * - An upset in a pin flop of one core copy while the pin is released
        drives ``err_out_n_o`` low for the rest of that cycle, high for one
        cycle, and low again from the reload. The monitor sees a short glitch

@@ -858,11 +858,13 @@ Continuous integration
 
 ``.ci/run`` runs ``make ci``, which is lint, elab, test, coverage, formal
 and mutants, for the three blocks. On a clean clone with 8 cores and an empty
-``HOME`` it took 1,222 s, while no other job ran. 558 results passed, none
-failed, and ``lsc_control_flop_fatal`` failed as listed on its three builds.
-Coverage was met for Jackfish-FCU and jf_lsc, 37 of 37 proofs passed, and
-every live mutant row was killed, proved equivalent or waived: 30 of
-Jackfish-FCU's, 45 of jf_lsc's and 37 of jf_lbist's.
+``HOME`` it took 1,442 s, while no other job ran. 615 results passed, none
+failed, and no known failure is listed. Coverage was met for all three
+blocks, 37 of 37 proofs of Jackfish-FCU and jf_lsc and 5 of 5 of jf_lbist
+passed, and every live mutant row was killed, proved equivalent or
+waived: 30 of Jackfish-FCU's (one waived), and 45 of jf_lsc's and 37 of
+jf_lbist's (none waived). Each mutant's copy and objects are removed once its result is
+written, so the run holds about 5 GB of build output at its end.
 
 Measured results
 ================
@@ -1205,9 +1207,8 @@ uncounted and can leave a cause's point unhit. A run listed as a known
 failure is named in the report and left out of the counts. Two points are
 excluded in ``dv/coverage/lsc_exclusions.list``, each with its reason, and the
 report and annotated sources go to ``build/lsc_coverage``. In the last run
-jf_lsc reached 99.3% of its lines (138 of 139) and 97.7% of its branches (214
-of 219) over 115 of its 117 runs, with 53 of 53 cover points, and the two
-runs of ``lsc_control_flop_fatal`` were left out. The end-to-end level is not counted, because the
+jf_lsc reached 99.3% of its lines (145 of 146) and 97.9% of its branches (232
+of 237) over all 137 of its runs, with 53 of 53 cover points. The end-to-end level is not counted, because the
 points the counted runs miss need upsets or a wrap of the cycle counter, which
 its tests do not drive. The max build is not counted either: with counters it
 added no point and took a third longer to build.

@@ -20,12 +20,15 @@ This is release 1.2 of Jackfish-FCU. The reset is released through two
 synchronizer chains, the log's and the APB port's control words keep a second
 copy, the specification gives a rule for every upset outcome, and its min
 build passes `make pnr-fcu`, `make gl-test` and `make gl-reset` again. jf_lsc
-now bounds the wait of a cleared write behind reads, checks the control flop
-groups through which an upset could drop a commit or let an unchecked access
-out, and has an upset campaign of its own. jf_lbist is new. It is tested at
-its own top level on three builds and end to end with Jackfish-FCU, and its
-coverage, proofs, synthesis and layout are still to come. Neither companion
-block is part of the release. The open items are in `doc/known_issues.rst`.
+now bounds the wait of a cleared write behind reads, puts every flop group in
+a class (covered by the compare, checked, or masked by design), holds a
+request back from the system in the cycle its port register fails its
+parity, and has an upset campaign of its own. Its default build passes
+`make pnr-lsc` at 800 MHz on this RTL. jf_lbist is in its first release, 1.0.
+It is tested on three builds and end to end with Jackfish-FCU, counted by
+`make coverage`, proved in `make formal`, and its default build passes
+`make synth-lbist` and `make pnr-lbist` at 800 MHz. Each companion block is
+released on its own. The open items are in `doc/known_issues.rst`.
 
 ```
  fault_i ──► jf_input ──► jf_policy ──┬─────────────────► jf_core ──► err_out_n_o
@@ -216,7 +219,7 @@ jf_lsc:
 | clock, default build, slow corner | 800 MHz | worst setup slack +90.4 ps at WC and hold slack +15.0 ps at BC, ideal clock, before placement | `make synth` (`synth-lsc`) |
 | size, default build | | 24,566 cells, 4,722 flops, 3,697 um2 (synthesized with `-noabc`) | `make synth` (`synth-lsc`) |
 | layout, default build | every net routed, no DRC, no negative slack at WC and BC | every net routed, 0 router DRC violations, worst setup slack +35.3 ps at WC and +333.6 ps at BC, worst hold slack +7.5 ps at BC and +2.4 ps at WC, 29,162 cells (without fill), 4,019 um2, 44% utilization | `make pnr` (`pnr-lsc`) |
-| line and branch coverage of jf_lsc's `rtl/` | 90% each | 99.3% of lines (138 of 139), 97.7% of branches (214 of 219, 2 points excluded with reasons), 53 of 53 cover points, with the two runs of the listed known failure `lsc_control_flop_fatal` left out | `make coverage` |
+| line and branch coverage of jf_lsc's `rtl/` | 90% each | 99.3% of lines (145 of 146), 97.9% of branches (232 of 237, 2 points excluded with reasons), 53 of 53 cover points | `make coverage` |
 | proofs | | 14 of 14 of jf_lsc's tasks pass: store queue order, once-only and check-before-issue, a passed-over write issued at the next free port edge, safe state changed only by clean commits, exact restore time and bounded recovery, final states left only by reset, at small sizes | `make formal` |
 
 jf_lbist:
