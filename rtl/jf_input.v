@@ -41,6 +41,8 @@ module jf_input #(
   wire [         NUM_FAULTS-1:0] sync_a;
   wire [         NUM_FAULTS-1:0] sync_b;
   wire [         NUM_FAULTS-1:0] chains_differ;
+  wire [         NUM_FAULTS-1:0] chains_swap;
+  wire [         NUM_FAULTS-1:0] chains_again;
 
   reg  [NUM_FAULTS*FILTER_W-1:0] count_q;
   reg  [         NUM_FAULTS-1:0] level_q;
@@ -50,6 +52,7 @@ module jf_input #(
   reg  [         NUM_FAULTS-1:0] parity_q;
   reg                            parity_err_q;
   reg  [         NUM_FAULTS-1:0] differ_q;
+  reg  [         NUM_FAULTS-1:0] last_a_q;
   reg                            sync_err_q;
 
   wire [NUM_FAULTS*FILTER_W-1:0] count_d;
@@ -83,9 +86,13 @@ module jf_input #(
       .q_o  (sync_b)
   );
 
-  // The chains can differ for one cycle after a metastable sample. Two cycles
-  // in a row on a line that is not ignored raise the chain fault.
+  // A chain that samples an edge one cycle late differs from the other for
+  // one cycle, or for two cycles in opposite directions when the late chain
+  // catches up as the early one moves again. Only the same difference on two
+  // consecutive cycles is a broken chain.
   assign chains_differ = sync_a ^ sync_b;
+  assign chains_swap   = chains_differ & differ_q & (sync_a ^ last_a_q);
+  assign chains_again  = chains_differ & differ_q & ~(sync_a ^ last_a_q);
 
   genvar i;
   generate
@@ -93,14 +100,17 @@ module jf_input #(
       wire [FILTER_W-1:0] count;
       wire [FILTER_W-1:0] length;
       wire                differ;
+      wire                counting;
       wire                settled;
 
       assign count = count_q[i*FILTER_W+:FILTER_W];
       assign length = filter_len_i[i*FILTER_W+:FILTER_W];
       assign settled = count >= length;
+      assign counting = |count;
 
-      // glitch filter, a sample counts only when both chains show it
-      assign differ = (sync_a[i] ^ level_q[i]) & ~chains_differ[i];
+      // While the chains differ the filter takes the late chain's sample: the
+      // last one counted, or on a swap the value the early chain left.
+      assign differ = chains_differ[i] ? (counting ^ chains_swap[i]) : (sync_a[i] ^ level_q[i]);
       assign level_d[i] = level_q[i] ^ (differ & settled);
       assign count_d[i*FILTER_W+:FILTER_W] = (differ & ~settled) ? count + 1'b1 : {FILTER_W{1'b0}};
 
@@ -129,6 +139,7 @@ module jf_input #(
       parity_q     <= {NUM_FAULTS{1'b0}};
       parity_err_q <= 1'b0;
       differ_q     <= {NUM_FAULTS{1'b0}};
+      last_a_q     <= {NUM_FAULTS{1'b0}};
       sync_err_q   <= 1'b0;
     end else begin
       count_q      <= count_d;
@@ -139,7 +150,8 @@ module jf_input #(
       parity_q     <= parity_d;
       parity_err_q <= |parity_bad;
       differ_q     <= chains_differ;
-      sync_err_q   <= |(differ_q & chains_differ & enable_i);
+      last_a_q     <= sync_a;
+      sync_err_q   <= |(chains_again & enable_i);
     end
   end
 
