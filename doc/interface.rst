@@ -859,10 +859,11 @@ E3 does. Its rising edge is logged as an occurrence of fault index
 detector is live, the pin cannot be released.
 
 Writing ``TEST.MISMATCH`` at edge W flips the second copy's alarm pending flag
-at W, so ``mm`` is set at W + 1. Writing ``TEST.PARITY`` at edge W inverts the
-stored parity of ``CTRL`` at W, so CFG_PARITY is set at W + 1 and stays live
-until ``CTRL`` is rewritten. A second ``TEST.PARITY`` write with no ``CTRL``
-write between inverts the stored parity again, which repairs it.
+at W, so ``mm`` is set at W + 1. A write at a reload edge W flips the reloaded
+flag, so ``mm`` is set again at W + 1. Writing ``TEST.PARITY`` at edge W
+inverts the stored parity of ``CTRL`` at W, so CFG_PARITY is set at W + 1 and
+stays live until ``CTRL`` is rewritten. A second ``TEST.PARITY`` write with
+no ``CTRL`` write between inverts the stored parity again, which repairs it.
 
 Event log
 =========

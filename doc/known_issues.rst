@@ -83,10 +83,6 @@ the mutants or reading, and limits of the checks, each with its reason.
        reference model stops predicting the system port until the next
        reset. Only the commit checks run in that window.
      - The specification leaves the port open until FAILED.
-   * - The specification does not say on which edge a device read leaves the
-       request buffer after its request is checked. The model takes the edge
-       after the check register marks it, which the design does.
-     - Found while tightening the REPLAY edge.
    * - jf_lsc's bus unit testbench carries a model written by the unit's
        designer, which shares the designer's reading of the specification.
      - Only one model per unit was written. Independence rests on the

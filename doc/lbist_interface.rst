@@ -384,9 +384,10 @@ Scan-in and scan-out
 ``cut_scan_in_o`` is a register that always holds the phase shifter's output
 for the current PRPG state. It is loaded with the phase of ``SEED`` when the
 PRPG is seeded and with the phase of the next state whenever the PRPG steps.
-The PRPG steps once per shift pulse, in the cycle after the pulse, so pulse
-``k`` shifts in the phase of state ``k``. It keeps stepping through the final
-unload, and it also steps after the last pulse of the session.
+Except as in `Abort`_, the PRPG steps once per shift pulse, in the cycle after
+the pulse, so pulse ``k`` shifts in the phase of state ``k``. It keeps
+stepping through the final unload, and it also steps after the last pulse of
+the session.
 
 The scan-out register samples ``cut_scan_out_i`` at the edge of every shift
 pulse, before the chain moves. The first sample of an unload is therefore the
@@ -659,11 +660,12 @@ is low. A CUT left holding scan data by a reset of jf_lbist in mid-session is
 therefore reset with its clock running and never drives its outputs unclamped.
 The clock gate takes its enable while ``clk`` is low, so the clock is on
 from the first edge that follows a low phase of ``clk`` after ``rst_n`` has
-fallen. When ``rst_n`` falls while ``clk`` is high, the next edge still follows
-the gate's old enable, and at power-up it follows the latch's unknown initial
-value. Because ``rst_n`` acts at once, the settle rule of the CUT contract does
-not hold across it: ``cut_scan_en_o`` and ``cut_test_mode_o`` can fall between
-two edges and the CUT clock can pulse at the next edge. The CUT's asynchronous
+fallen. When ``rst_n`` falls while ``clk`` is high, ``cut_clk_o`` follows the
+gate's old enable for the rest of that high phase (at power-up, the latch's
+unknown initial value), and the next rising edge pulses. Because ``rst_n``
+acts at once, the settle rule of the CUT contract does not hold across it:
+``cut_scan_en_o`` and ``cut_test_mode_o`` can fall between two edges and the
+CUT clock can pulse at the next edge. The CUT's asynchronous
 reset takes effect as test mode falls, so that pulse finds the CUT already in
 reset.
 
@@ -762,7 +764,9 @@ edge ``t + 1`` by the state at ``[t]``:
      - IDLE, ``test_req_o`` falls, outcome ABORTED, the CUT is never touched
    * - SETUP, TEST
      - RESET, outcome ABORTED. The CUT clock is off from cycle ``t + 1``, and
-       ``cut_test_mode_o`` and ``cut_scan_en_o`` fall at ``t + 2``.
+       ``cut_test_mode_o`` and ``cut_scan_en_o`` fall at ``t + 2``. A shift
+       pulse at ``t + 1`` still reaches the CUT but steps neither the PRPG
+       nor the MISR.
    * - COMPARE
      - the outcome recorded at ``T_end + 2`` is ABORTED, nothing else changes
    * - RESET, RELEASE
@@ -770,8 +774,10 @@ edge ``t + 1`` by the state at ``[t]``:
 
 An abort in REQUEST wins over the acknowledge seen high in the same cycle.
 An abort in the first cycle of SETUP, ``t = E_S``, still raises
-``cut_iso_o`` and ``cut_test_mode_o`` at ``t + 1``. Test mode falls again at
-``t + 2`` and scan enable stays low, with the CUT clock off throughout.
+``cut_iso_o`` and ``cut_test_mode_o``, seeds the PRPG and clears the MISR at
+``t + 1``, as seen on ``cut_scan_in_o`` and in ``MISR_LO``. Test mode falls
+again at ``t + 2`` and scan enable stays low, with the CUT clock off
+throughout.
 
 Internal faults
 ---------------

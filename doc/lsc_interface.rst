@@ -440,9 +440,10 @@ Request buffer
 M's requests enter a two-entry request buffer. ``m_req_ready_o`` is 0 in
 reset and while the buffer holds two requests, and 1 otherwise, so a request
 can be accepted at every edge while the head leaves at every edge. The head
-leaves the buffer:
+leaves the buffer on edge E:
 
-* a write, into the store queue when the queue is not full;
+* a write, into the store queue when the queue is not full at ``[E-1]``, so
+  a write that issues from the queue on E makes no room for the head on E;
 * a read outside both device regions, to the system port when fewer than
   ``MAX_READS`` reads are in flight (on the system port or outstanding) or one
   of them gets its response at that edge, and no store queue entry holds a
@@ -525,11 +526,12 @@ An address is inside device region ``r`` when ``((addr ^ DEVr_BASE) &
 DEVr_MASK) == 0`` and ``DEVr_MASK`` is not 0. A read inside a region (a
 device read) waits at the head of the request buffer until its request has
 been checked clean, the store queue is empty, the system port register holds
-no request and no read is outstanding. By the core contract every older
-retire has then committed, so the safe PC is the device read's own PC. It then
-issues to the system port. Its response goes to M as usual and is also kept,
-with the read's address, in the replay register until the read's retire
-commits.
+no request and no read is outstanding. It leaves the buffer on the first edge
+E at which these hold at ``[E-1]``, so at the earliest one edge after the
+commit that marks it checked. By the core contract every older retire has then
+committed, so the safe PC is the device read's own PC. It then issues to the
+system port. Its response goes to M as usual and is also kept, with the
+read's address, in the replay register until the read's retire commits.
 
 When the pair stops, a device read that has issued keeps its place: its
 response is dropped for M but still fills the replay register, and DRAIN waits

@@ -521,8 +521,7 @@ The head leaves the buffer as follows:
 
 On a stop the buffer is emptied, apart from writes at its front that are
 already checked and released. The store queue passes their number (0 to 2),
-and they enter the queue during DRAIN. The Lockstep comparator interface
-specification (section Stop) empties the buffer completely.
+and they enter the queue during DRAIN.
 
 Store queue
 ~~~~~~~~~~~
