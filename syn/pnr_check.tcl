@@ -64,6 +64,25 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# jf_lbist: test mode, scan enable and isolation on their two-cycle paths
+if { $::env(DESIGN_NAME) == "jf_lbist" } {
+  set cut_controls [get_ports {cut_test_mode_o cut_scan_en_o cut_iso_o}]
+  foreach corner $::env(CORNERS) {
+    foreach {delay check} {max setup min hold} {
+      set path [lindex [find_timing_paths -to $cut_controls -path_delay $delay -corner $corner -sort_by_slack] 0]
+      if { $path == "" } {
+        lappend failures "CUT controls have no $check path at $corner"
+        continue
+      }
+      set slack [get_property $path slack]
+      puts [format "CUT controls %s slack (%s): %.1f ps" $check $corner $slack]
+      if { $slack < 0 } {
+        lappend failures "negative $check slack on the CUT controls at $corner"
+      }
+    }
+  }
+}
+
 # jf_lbist: the one clock gate cell and the voters survive the layout
 if { $::env(DESIGN_NAME) == "jf_lbist" } {
   source [file dirname [info script]]/lbist/checks.tcl

@@ -233,6 +233,21 @@ if { $::env(DESIGN_NAME) == "jf_lbist" } {
       lappend failures "negative $check slack on cut_clk_o at $corner"
     }
   }
+
+  # test mode, scan enable and isolation, two-cycle paths
+  set cut_controls [get_ports {cut_test_mode_o cut_scan_en_o cut_iso_o}]
+  foreach {delay corner check} {max WC setup min BC hold} {
+    set path [lindex [find_timing_paths -to $cut_controls -path_delay $delay -corner $corner -sort_by_slack] 0]
+    if { $path == "" } {
+      lappend failures "CUT controls have no $check path at $corner"
+      continue
+    }
+    set slack [get_property $path slack]
+    puts [format "CUT controls %s slack (%s, ideal clock): %.1f ps" $check $corner $slack]
+    if { $slack < 0 } {
+      lappend failures "negative $check slack on the CUT controls at $corner"
+    }
+  }
 }
 
 if { [llength $failures] == 0 } {

@@ -67,14 +67,15 @@ set_multicycle_path -hold 1 -to $scan_in
 set_output_delay -clock cut_clk -max [expr {$clock_period * 0.30}] [get_ports cut_rst_n_o]
 set_output_delay -clock cut_clk -min 0 [get_ports cut_rst_n_o]
 
-# Test mode, scan enable and isolation change only on an edge without a CUT
-# pulse and stay stable for SE_SETTLE edges before the next one. They are
-# high-fanout nets across the CUT that are not timed at speed, so their paths
-# are false. They keep delays like every other port.
+# Test mode, scan enable and isolation change only on an edge E without a CUT
+# pulse, and the next pulse comes at E + SE_SETTLE + 1 at the earliest, so
+# with SE_SETTLE at least 1 they get two cycles for setup. Hold stays on the
+# launching edge.
 set cut_controls [get_ports {cut_test_mode_o cut_scan_en_o cut_iso_o}]
 set_output_delay -clock cut_clk -max [expr {$clock_period * 0.30}] $cut_controls
 set_output_delay -clock cut_clk -min 0 $cut_controls
-set_false_path -to $cut_controls
+set_multicycle_path -setup 2 -to $cut_controls
+set_multicycle_path -hold 1 -to $cut_controls
 
 # test_ack_i comes from the system's reset or power controller in another
 # clock domain and enters through two synchronizer chains, so no edge
