@@ -211,6 +211,7 @@ module jf_lbist_regs #(
   wire                      read_only;
   wire                      cfg_word;
   wire                      periodic_change;
+  wire                      periodic_stop;
   wire                      cfg_closed;
   wire [LB_SHIFT_DIV_W-1:0] new_shift_div;
   wire [  LB_CAPTURE_W-1:0] new_capture;
@@ -270,9 +271,15 @@ module jf_lbist_regs #(
       (word_sel == W_SIGNATURE_HI) | (word_sel == W_CHAIN_MASK_LO) |
       (word_sel == W_CHAIN_MASK_HI) | (word_sel == W_PERIOD) | (word_sel == W_QUIESCE_TIMEOUT) |
       periodic_change;
+
+  // Clearing PERIODIC or writing a zero PERIOD is let through while busy, so
+  // that periodic sessions can always be stopped. No session reads either.
+  assign periodic_stop = ((word_sel == W_CTRL) & periodic_q & ~pwdata[LB_CTRL_PERIODIC_BIT]) |
+      ((word_sel == W_PERIOD) & (pwdata == 32'd0));
+
   // busy_i also covers a start accepted in this cycle, so a write let through
   // lands at the latest on the edge the session starts
-  assign cfg_closed = busy_i | lock_q;
+  assign cfg_closed = (busy_i & ~periodic_stop) | lock_q;
 
   // range checks on the field only
   assign new_shift_div = pwdata[LB_SHIFT_CFG_DIV_LSB+:LB_SHIFT_DIV_W];

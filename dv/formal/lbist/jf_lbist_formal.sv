@@ -106,14 +106,15 @@ module jf_lbist_formal #(
   // The register file's outputs are cut in the sby file and given back here
   // as software may set them: fields in range and held from the cycle after
   // IDLE is left until IDLE is entered again, because a configuration write
-  // is refused while the block is busy.
+  // is refused while the block is busy. Writes that stop periodic sessions
+  // are the exception: PERIODIC may fall and PERIOD may go to 0 at any time.
   wire [2:0] state = u_dut.state;
 
-  logic [159:0] config_prev;
+  logic [127:0] config_prev;
+  logic periodic_prev;
+  logic [31:0] period_prev;
   logic [2:0] state_prev = LB_ST_IDLE;
-  wire [159:0] config_now = {
-    u_dut.periodic,
-    u_dut.period,
+  wire [127:0] config_now = {
     u_dut.quiesce_timeout,
     u_dut.shift_div,
     u_dut.se_settle,
@@ -126,8 +127,10 @@ module jf_lbist_formal #(
   };
 
   always @(posedge clk) begin
-    config_prev <= config_now;
-    state_prev  <= state;
+    config_prev   <= config_now;
+    periodic_prev <= u_dut.periodic;
+    period_prev   <= u_dut.period;
+    state_prev    <= state;
   end
 
   always @* begin
@@ -142,6 +145,8 @@ module jf_lbist_formal #(
     end
     if (!first && state_prev != LB_ST_IDLE) begin
       assume (config_now == config_prev);
+      assume (!u_dut.periodic || periodic_prev);
+      assume (u_dut.period == period_prev || u_dut.period == '0);
     end
   end
 
