@@ -172,9 +172,10 @@ No APB transfer is accepted while the internal reset is asserted. A transfer in
 progress when ``rst_n`` falls is abandoned. The block has a single clock and
 reset domain, so a reset always applies to the whole block.
 
-The synchronizer flops of the fault lines and acknowledges reset to 0 with the
-internal reset, so every synchronized acknowledge is 0 in cycles 0 and 1
-whatever the level of its port (see `Synchronizers`_).
+The synchronizer flops, flags and held copies of the fault lines and
+acknowledges reset to 0 with the internal reset, so every synchronized
+acknowledge is 0 in cycles 0 and 1 whatever the level of its port (see
+`Synchronizers`_).
 
 Reset chain check
 -----------------
@@ -204,6 +205,23 @@ forced (see `Forcing synchronizer flops`_). In silicon an input that changes
 close to a sampling edge can resolve differently in the two chains for one
 cycle. This delays the input by at most one cycle and is not a fault.
 
+A chain that samples an edge one cycle late differs from the other chain for
+one cycle. When the input moves again on the next edge, the chains differ on
+two consecutive cycles in opposite directions, because the late chain catches
+up while the early chain moves on. This is called a swap. In both cases the
+unit takes the late chain's sample. Only the same difference on two
+consecutive cycles is treated as a broken chain.
+
+A pulse at least one clock period plus the setup and hold window of the first
+flops wide is captured by each chain on at least one edge. The timing
+constraints give every asynchronous input a maximum input delay of half a
+period, with setup timed to both first flops, so the two first flops see a
+port edge less than half a period apart. Such a pulse therefore never shows
+the same difference on two consecutive cycles. It reaches the unit once, at
+most one cycle later than through agreeing chains, and sets no detector. A
+shorter pulse can be missed by one or both chains, and when one chain captures
+it on two edges and the other on none it sets FAULT_SYNC or ACK_SYNC.
+
 Fault lines
 -----------
 
@@ -214,34 +232,49 @@ chains. For fault ``i``, chain A is::
    s2a[t] = s1a[t-1]
 
 Chain B (``s1b``, ``s2b``) has the same equations and flops of its own. A
-sample counts toward the glitch filter only in a cycle in which both ``s2a``
-and ``s2b`` show it (see `Glitch filter`_). A disagreement flag ``dq``
-remembers whether the chains differed in the previous cycle::
+disagreement flag ``dq`` remembers whether the chains differed in the previous
+cycle, and ``aq`` holds chain A's previous sample::
 
-   dq[t] = s2a[t-1] ^ s2b[t-1]
+   d[t]     = s2a[t] ^ s2b[t]
+   dq[t]    = d[t-1]
+   aq[t]    = s2a[t-1]
+   swap[t]  = d[t] & dq[t] & (s2a[t] ^ aq[t])
+   again[t] = d[t] & dq[t] & ~(s2a[t] ^ aq[t])
+
+``swap`` is set when both chains moved in opposite directions, and ``again``
+when the chains show the same difference as in the cycle before. How the
+glitch filter takes its sample from the chains is given in `Glitch filter`_.
 
 The FAULT_SYNC detector is set at edge ``t`` when any fault has
-``(dq & (s2a ^ s2b) & en)[t-1]``, that is, when the chains of a fault whose
-severity is not ignore (``en``, see `Occurrence`_) differed in cycles
-``t - 2`` and ``t - 1``. The chains of an ignored fault are still compared,
-and a disagreement that continues after it is unmasked is detected on the
-edge after the first cycle in which ``en`` is set.
+``(again & en)[t-1]``, that is, when the chains of a fault whose severity is
+not ignore (``en``, see `Occurrence`_) showed the same difference in cycles
+``t - 2`` and ``t - 1``. A swap never sets it. The chains of an ignored fault
+are still compared, and a difference that continues after it is unmasked is
+detected on the edge after the first cycle in which ``en`` is set.
 
 Acknowledges
 ------------
 
 The acknowledges form one vector of ``NUM_PAIRS + 2`` bits. Bit ``k`` below
 ``NUM_PAIRS`` is ``rb_ack_i[k]``, bit ``NUM_PAIRS`` is ``rst_ack_i`` and bit
-``NUM_PAIRS + 1`` is ``err_ack_i``. Each bit has two chains and two held
-copies ``ha`` and ``hb``. A held copy moves only in a cycle in which both
-chains agree, and the level ``s`` seen by the units moves only when both
-held copies agree. For bit ``k``::
+``NUM_PAIRS + 1`` is ``err_ack_i``. Each bit has two chains, the flags
+``dq`` and ``aq`` as for a fault line, and two held copies ``ha`` and ``hb``.
+While the chains agree each copy loads its own chain. While they differ both
+copies hold, except on a swap, where both invert. The copies therefore follow
+the late chain.
+The level ``s`` seen by the units moves only when both held copies agree. For
+bit ``k``::
 
-   a1a[t] = port sampled at edge t
-   a2a[t] = a1a[t-1]
-   ha[t]  = (a2a == a2b)[t-1] ? a2a[t-1] : ha[t-1]
-   hb[t]  = (a2a == a2b)[t-1] ? a2b[t-1] : hb[t-1]
-   s[t]   = (ha[t] == hb[t]) ? ha[t] : s[t-1]
+   a1a[t]   = port sampled at edge t
+   a2a[t]   = a1a[t-1]
+   d[t]     = a2a[t] ^ a2b[t]
+   dq[t]    = d[t-1]
+   aq[t]    = a2a[t-1]
+   swap[t]  = d[t] & dq[t] & (a2a[t] ^ aq[t])
+   again[t] = d[t] & dq[t] & ~(a2a[t] ^ aq[t])
+   ha[t]    = d[t-1] ? (ha[t-1] ^ swap[t-1]) : a2a[t-1]
+   hb[t]    = d[t-1] ? (hb[t-1] ^ swap[t-1]) : a2b[t-1]
+   s[t]     = (ha[t] == hb[t]) ? ha[t] : s[t-1]
 
 Chain B (``a1b``, ``a2b``) has the same equations as chain A. ``s`` is 0
 while the internal reset is asserted. It is written ``rb_ack_s[k]``,
@@ -249,12 +282,15 @@ while the internal reset is asserted. It is written ``rb_ack_s[k]``,
 cycle ``t`` as any other ``[t]`` value. Without forcing, ``s[t]`` is the port
 value sampled at edge ``t - 2`` for ``t >= 2``. Every acknowledge edge
 therefore takes effect one cycle later than it would through a single two-flop
-synchronizer. An edge is never seen early. In silicon a metastable sample can
-delay it by one more cycle.
+synchronizer. An edge is never seen early. In silicon a chain that samples an
+edge one cycle late delays it by one more cycle. A one-cycle pulse seen late
+by chain B, with ``a2a`` set in cycle ``t + 1`` only and ``a2b`` in cycle
+``t + 2`` only, moves both held copies to 1 at edge ``t + 3`` and back to 0
+at ``t + 4``, so ``s`` shows the pulse one cycle late.
 
-The ACK_SYNC detector is set at edge ``t`` when any bit has
-``a2a != a2b`` in both cycles ``t - 2`` and ``t - 1``, or ``ha != hb`` in
-cycle ``t - 1``. It is set whatever the state of the handshakes and the pin.
+The ACK_SYNC detector is set at edge ``t`` when any bit has ``again`` in
+cycle ``t - 1``, or ``ha != hb`` in cycle ``t - 1``. It is set whatever the
+state of the handshakes and the pin.
 
 Forcing synchronizer flops
 --------------------------
@@ -276,6 +312,8 @@ Paths are relative to the ``jf_fcu`` instance, ``i`` is a fault index and
      - ``s1b`` of fault ``i``
    * - ``u_input.u_sync_b.stage2_q[i]``
      - ``s2b`` of fault ``i``
+   * - ``u_input.last_a_q[i]``
+     - ``aq`` of fault ``i``
    * - ``u_ack_sync.u_chain_a.stage1_q[k]``
      - ``a1a`` of bit ``k``
    * - ``u_ack_sync.u_chain_a.stage2_q[k]``
@@ -288,6 +326,8 @@ Paths are relative to the ``jf_fcu`` instance, ``i`` is a fault index and
      - ``ha`` of bit ``k``
    * - ``u_ack_sync.held_b_q[k]``
      - ``hb`` of bit ``k``
+   * - ``u_ack_sync.last_a_q[k]``
+     - ``aq`` of bit ``k``
    * - ``u_reset_sync.u_chain_a.stage1_q``
      - ``ra1``
    * - ``u_reset_sync.u_chain_a.stage2_q``
@@ -306,13 +346,30 @@ forced first-stage value at ``b + 1``. No other flop of the block is forced
 in this way.
 
 These consequences follow from the equations. A fault-line flop forced for one
-cycle against the other chain restarts the qualifying run of that fault and
-sets no detector. Forced for two cycles or more, it also sets FAULT_SYNC
-unless the fault is ignored. A forced chain never moves the filtered level on
-its own. An acknowledge chain flop forced for one cycle can delay an edge by
-one cycle, and forced for two cycles or more it sets ACK_SYNC. A forced held
-copy sets ACK_SYNC on the edge after each cycle it differs from the other
-copy, and ``s`` holds its value while the copies differ.
+cycle against the other chain makes the filter repeat its last sample in that
+cycle. This can delay an edge of the line by one cycle or mask a one-cycle
+pulse, and it sets no detector. A run whose end is delayed gains one sample,
+so a pulse of ``L`` cycles, one short of what the filter needs, can then pass.
+Forced for two cycles or more, it also sets FAULT_SYNC unless the fault is
+ignored. A flop held at one value never makes a swap, so while it is forced
+the filter takes only values on which both chains agree and the filtered level
+never moves to a value that the other chain did not show. An acknowledge chain
+flop forced for one cycle can likewise delay an edge by one cycle or mask a
+one-cycle pulse, and forced for two cycles or more it sets ACK_SYNC. A forced
+held copy sets ACK_SYNC on the edge after each cycle it differs from the other
+copy, and ``s`` holds its value while the copies differ. A forced ``aq`` has
+an effect only in a cycle in which the chains differ and differed in the cycle
+before, where it decides between a swap and the same difference again.
+
+A chain one edge late is modelled by forcing its first flop, in two
+consecutive cycles, to the values that the other chain's first flop held one
+cycle earlier. Forcing ``s1b`` to 0 in cycle ``t`` and to 1 in cycle ``t + 1``
+around a pulse that ``s1a`` shows in cycle ``t`` only gives ``s2a`` set in
+cycle ``t + 1`` only and ``s2b`` set in cycle ``t + 2`` only. The filter
+repeats its sample in cycle ``t + 1`` and takes 1 on the swap in cycle
+``t + 2``, so at filter length 0 the level rises at edge ``t + 3``, one cycle
+later than with agreeing chains, falls at edge ``t + 4``, and FAULT_SYNC is
+not set.
 
 A reset chain flop is forced only to 0 and only while ``rst_n`` is high. After
 edge 0 such a force never asserts the internal reset, and its only effect is
@@ -357,16 +414,24 @@ Glitch filter
 -------------
 
 The glitch filter holds the filtered level ``lvl`` and a 4-bit counter
-``cnt``. ``L`` is the filter length of the fault's policy word::
+``cnt``. ``L`` is the filter length of the fault's policy word. In every
+cycle the filter takes one sample ``smp`` from the chains, with ``d`` and
+``swap`` as in `Fault lines`_::
 
-   if s2a[t-1] != s2b[t-1]:          lvl[t] = lvl[t-1], cnt[t] = 0
-   else if s2a[t-1] == lvl[t-1]:     lvl[t] = lvl[t-1], cnt[t] = 0
-   else if cnt[t-1] >= L[t-1]:       lvl[t] = s2a[t-1], cnt[t] = 0
-   else:                             lvl[t] = lvl[t-1], cnt[t] = cnt[t-1] + 1
+   held[t] = lvl[t] ^ (cnt[t] != 0)
+   smp[t]  = d[t] ? (held[t] ^ swap[t]) : s2a[t]
 
-The filtered level therefore moves to a new value once both chains have shown
-that value on ``L + 1`` consecutive cycles. A cycle in which the chains differ
-restarts the run. Both edges are filtered.
+   if smp[t-1] == lvl[t-1]:        lvl[t] = lvl[t-1], cnt[t] = 0
+   else if cnt[t-1] >= L[t-1]:     lvl[t] = smp[t-1], cnt[t] = 0
+   else:                           lvl[t] = lvl[t-1], cnt[t] = cnt[t-1] + 1
+
+``held[t]`` equals ``smp[t-1]``, the last sample taken. While the chains
+agree the filter takes their common value. In a cycle in which they differ
+without a swap it repeats its last sample, so a run in progress goes on and no
+run starts. On a swap it takes the value that the early chain left, which the
+late chain now shows. The filtered level moves to a new value once the filter
+has taken that value on ``L + 1`` consecutive cycles. Both edges are
+filtered.
 
 Occurrence
 ----------
@@ -383,7 +448,8 @@ write. The edge on which ``occ`` is set is called E2.
 
 The timestamp of an occurrence is the number of the edge E0 = E2 - 2. For an
 occurrence made by a filtered edge, E0 is the edge on which the first flops
-of both chains captured the last sample of the qualifying run. For one made
+captured the last sample of the qualifying run. When a chain was one edge
+late, E0 is the edge on which the later first flop captured it. For one made
 by a policy write that completes at edge W, E2 = W + 1 and the timestamp is
 W - 1.
 
@@ -473,8 +539,7 @@ Fast-path timing
    * - edge
      - register set
    * - E0
-     - first flop of each chain captures the last sample of the qualifying
-       run
+     - first flops capture the last sample of the qualifying run
    * - E1
      - second flop of each chain
    * - E2
@@ -837,12 +902,13 @@ appears. Its output is a live internal fault for as long as it is set.
        voted acknowledge flags
    * - 7
      - FAULT_SYNC
-     - the two chains of a fault that is not ignored differ on two
-       consecutive cycles (see `Fault lines`_)
+     - the two chains of a fault that is not ignored show the same
+       difference on two consecutive cycles (see `Fault lines`_)
    * - 8
      - ACK_SYNC
-     - the two chains of an acknowledge differ on two consecutive cycles, or
-       its two held copies differ (see `Acknowledges`_)
+     - the two chains of an acknowledge show the same difference on two
+       consecutive cycles, or its two held copies differ (see
+       `Acknowledges`_)
    * - 9
      - RST_SYNC
      - the two reset synchronizer chains differ on two consecutive cycles
@@ -1530,6 +1596,27 @@ Live times
      - none
      - never
      - None while the reset chains agree.
+   * - fault-line flags ``dq`` and ``aq``
+     - FAULT_SYNC
+     - never while the chains of the fault agree in cycle U, otherwise at
+       most U + 1 to U + 2
+     - None while the chains agree in cycle U, because both flags are read
+       only when the chains differ and both reload at U + 1. In a cycle in
+       which they differ, an inverted flag can change how that cycle is
+       judged (first cycle of a difference, swap, or the same difference
+       again). The sample the filter takes in cycle U can then change,
+       FAULT_SYNC can be set at U + 1 unless the fault is ignored, and a
+       detection can move to the next cycle of the same difference.
+   * - acknowledge flags ``dq`` and ``aq`` and the previous level ``s``
+     - ACK_SYNC
+     - never while the chains of the bit agree in cycle U, otherwise at most
+       U + 1 to U + 2
+     - None while the chains agree in cycle U, and for ``s`` while the held
+       copies agree, which is the only time it is read. In a cycle in which
+       the chains differ, an inverted flag can change how that cycle is
+       judged, as for the fault-line flags. The value that both held copies
+       take at U + 1 can then change, ACK_SYNC can be set at U + 1, and a
+       detection can move to the next cycle of the same difference.
 
 The store holds every log entry, including those in places 0 and 1, and the
 entry in place 2 is read from it one cycle ahead through the read register.
@@ -1647,3 +1734,9 @@ and the total is ``total_q[10:0]``.
        ``u_regs.parity_err_q``, ``ack_sync_err_q``, ``rst_sync_err_q``
    * - reset chain disagreement flop
      - ``u_reset_sync.differ_q``
+   * - fault-line flags
+     - ``u_input.differ_q[i]``, ``u_input.last_a_q[i]``
+   * - acknowledge flags and previous level
+     - ``u_ack_sync.differ_q[k]``, ``u_ack_sync.last_a_q[k]``,
+       ``u_ack_sync.level_q[k]``, with ``k`` an acknowledge bit as in
+       `Acknowledges`_

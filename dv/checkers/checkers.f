@@ -12,6 +12,8 @@ jf_regs_checker.sv
 jf_regs_bind.sv
 jf_reset_sync_checker.sv
 jf_reset_sync_bind.sv
+jf_ack_sync_checker.sv
+jf_ack_sync_bind.sv
 jf_input_formal_sva.sv
 jf_policy_formal_sva.sv
 jf_core_formal_sva.sv

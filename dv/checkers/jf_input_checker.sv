@@ -46,6 +46,11 @@ module jf_input_checker #(
   logic [         NUM_FAULTS-1:0] parity_ok;
   logic [         NUM_FAULTS-1:0] status_set;
   logic [         NUM_FAULTS-1:0] chains_differ;
+  logic [         NUM_FAULTS-1:0] both_moved;
+  logic [         NUM_FAULTS-1:0] same_twice;
+  logic [         NUM_FAULTS-1:0] one_late;
+  logic [         NUM_FAULTS-1:0] taken;
+  logic [         NUM_FAULTS-1:0] sample;
 
   // previous cycle
   logic                           past_valid;
@@ -59,8 +64,11 @@ module jf_input_checker #(
   logic [         NUM_FAULTS-1:0] status_past;
   logic [         NUM_FAULTS-1:0] status_set_past;
   logic [         NUM_FAULTS-1:0] clear_only_past;
-  logic [         NUM_FAULTS-1:0] differ_past;
-  logic [         NUM_FAULTS-1:0] differ_past2;
+  logic [         NUM_FAULTS-1:0] sync_a_past;
+  logic [         NUM_FAULTS-1:0] sync_b_past;
+  logic [         NUM_FAULTS-1:0] sample_past;
+  logic [         NUM_FAULTS-1:0] same_twice_past;
+  logic [         NUM_FAULTS-1:0] one_late_past;
 
   for (genvar i = 0; i < NUM_FAULTS; i++) begin : g_fault
     logic [FILTER_W-1:0] count;
@@ -73,6 +81,15 @@ module jf_input_checker #(
 
   assign status_set = enable_i & (occ_q | (level_mode_i & gated_q));
   assign chains_differ = sync_a ^ sync_b;
+
+  // chains apart: both moved is a late chain catching up, both held is a broken chain
+  assign both_moved = chains_differ & (sync_a ^ sync_a_past) & (sync_b ^ sync_b_past);
+  assign same_twice = chains_differ & ~(sync_a ^ sync_a_past) & ~(sync_b ^ sync_b_past);
+  assign one_late = ~chains_differ | ~(sync_a ^ sync_b_past) | ~(sync_b ^ sync_a_past);
+
+  // last sample taken, the level or its opposite while a run counts
+  assign taken = level_q ^ ~count_zero;
+  assign sample = (chains_differ & (taken ^ both_moved)) | (~chains_differ & sync_a);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -87,22 +104,28 @@ module jf_input_checker #(
       status_past     <= '0;
       status_set_past <= '0;
       clear_only_past <= '0;
-      differ_past     <= '0;
-      differ_past2    <= '0;
+      sync_a_past     <= '0;
+      sync_b_past     <= '0;
+      sample_past     <= '0;
+      same_twice_past <= '0;
+      one_late_past   <= '0;
     end else begin
       past_valid      <= 1'b1;
       length_past     <= filter_len_i;
       enable_past     <= enable_i;
       level_past      <= level_q;
-      move_past       <= (sync_a ^ level_q) & ~chains_differ & settled;
-      agree_past      <= ~(sync_a ^ level_q) | chains_differ;
+      move_past       <= (sample ^ level_q) & settled;
+      agree_past      <= ~(sample ^ level_q);
       gated_past      <= gated_q;
       occ_past        <= occ_q;
       status_past     <= status_q;
       status_set_past <= status_set;
       clear_only_past <= status_clear_i & ~status_set;
-      differ_past     <= chains_differ;
-      differ_past2    <= differ_past;
+      sync_a_past     <= sync_a;
+      sync_b_past     <= sync_b;
+      sample_past     <= sample;
+      same_twice_past <= same_twice;
+      one_late_past   <= one_late;
     end
   end
 
@@ -129,9 +152,12 @@ module jf_input_checker #(
   a_gated_enable :
   assert property (past_valid |-> gated_q == (level_q & enable_past));
 
-  // glitch filter, a move needs both chains and a disagreement restarts the run
+  // glitch filter on the late chain's sample
   a_count_bound :
   assert property (past_valid |-> &count_bounded);
+
+  a_filter_sample :
+  assert property (past_valid |-> taken == sample_past);
 
   a_level_move :
   assert property (past_valid |-> (level_q ^ level_past) == move_past);
@@ -139,9 +165,12 @@ module jf_input_checker #(
   a_count_clear :
   assert property (past_valid |-> (agree_past & ~count_zero) == '0);
 
-  // two chains apart on consecutive cycles, on a line that is not ignored
+  // the same difference twice on a line that is not ignored
   a_sync_err :
-  assert property (past_valid |-> sync_err_q == |(differ_past2 & differ_past & enable_past));
+  assert property (past_valid |-> sync_err_q == |(same_twice_past & enable_past));
+
+  a_sync_err_late :
+  assert property (past_valid && sync_err_q |-> |(~one_late_past & enable_past));
 
   // status
   a_status_set :

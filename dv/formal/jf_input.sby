@@ -1,8 +1,9 @@
 # jf_input at NUM_FAULTS 16: an enabled occurrence sets status, status stays
 # until cleared and has a cause, occurrences are rising edges of the gated
-# level, the filtered level moves only to a value both chains showed, and the
-# chain fault follows two cycles of disagreement, by k-induction; chain B is a
-# cut point, so it takes any value; cover shows the cases are reachable
+# level, the filter runs on the late chain's sample and follows a chain that
+# is one cycle late, and the chain fault comes only from the same difference
+# on two consecutive cycles, by k-induction; chain B is a cut point, so it
+# takes any value; cover shows the cases are reachable
 [tasks]
 prove
 cover

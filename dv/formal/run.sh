@@ -33,6 +33,8 @@ jf_log_overflow.sby prove
 jf_log_overflow.sby cover
 jf_input.sby prove
 jf_input.sby cover
+jf_ack_sync.sby prove
+jf_ack_sync.sby cover
 jf_policy.sby prove
 jf_policy.sby cover
 jf_lsc_bus.sby prove1
