@@ -181,6 +181,8 @@ package jf_ref_pkg;
     SYNC_RST_A2,
     SYNC_RST_B1,
     SYNC_RST_B2,
+    SYNC_LINE_LAST_A,
+    SYNC_ACK_LAST_A,
     SYNC_FLOPS
   } sync_flop_e;
 
@@ -316,6 +318,7 @@ package jf_ref_pkg;
     bit [MAX_FAULTS-1:0] sync1_b;
     bit [MAX_FAULTS-1:0] sync2_b;
     bit [MAX_FAULTS-1:0] sync_differed;
+    bit [MAX_FAULTS-1:0] sync_last_a;
     bit [MAX_FAULTS-1:0] level;
     bit [3:0] filter_count[MAX_FAULTS];
     bit [MAX_FAULTS-1:0] gated;
@@ -339,6 +342,7 @@ package jf_ref_pkg;
     bit [MAX_ACKS-1:0] ack1_b;
     bit [MAX_ACKS-1:0] ack2_b;
     bit [MAX_ACKS-1:0] ack_differed;
+    bit [MAX_ACKS-1:0] ack_last_a;
     bit [MAX_ACKS-1:0] ack_held_a;
     bit [MAX_ACKS-1:0] ack_held_b;
     bit [MAX_ACKS-1:0] ack_level;
@@ -476,6 +480,7 @@ package jf_ref_pkg;
       sync1_b = '0;
       sync2_b = '0;
       sync_differed = '0;
+      sync_last_a = '0;
       level = '0;
       gated = '0;
       occ = '0;
@@ -491,6 +496,7 @@ package jf_ref_pkg;
       ack1_b = '0;
       ack2_b = '0;
       ack_differed = '0;
+      ack_last_a = '0;
       ack_held_a = '0;
       ack_held_b = '0;
       ack_level = '0;
@@ -983,6 +989,8 @@ package jf_ref_pkg;
         SYNC_RST_A2: rst_a2 = value;
         SYNC_RST_B1: rst_b1 = value;
         SYNC_RST_B2: rst_b2 = value;
+        SYNC_LINE_LAST_A: sync_last_a[index] = value;
+        SYNC_ACK_LAST_A: ack_last_a[index] = value;
         default: ;
       endcase
     endfunction
@@ -1468,8 +1476,14 @@ package jf_ref_pkg;
       bit [31:0] extra_data;
 
       bit [MAX_FAULTS-1:0] level_next;
+      bit [MAX_FAULTS-1:0] line_differ;
+      bit [MAX_FAULTS-1:0] line_swap;
+      bit [MAX_FAULTS-1:0] line_again;
+      bit line_sample;
       bit [MAX_ACKS-1:0] ack_port;
-      bit [MAX_ACKS-1:0] ack_agree;
+      bit [MAX_ACKS-1:0] ack_differ;
+      bit [MAX_ACKS-1:0] ack_swap;
+      bit [MAX_ACKS-1:0] ack_again;
       bit [MAX_FAULTS-1:0] valid_occ;
       bit [MAX_FAULTS-1:0] held;
       bit fatal_req_next;
@@ -1614,13 +1628,23 @@ package jf_ref_pkg;
         end
       end
 
-      // filters
+      // chains apart two cycles running, a swap if chain A moved
+      line_differ = sync2_a ^ sync2_b;
+      line_swap = line_differ & sync_differed & (sync2_a ^ sync_last_a);
+      line_again = line_differ & sync_differed & ~(sync2_a ^ sync_last_a);
+      ack_differ = ack2_a ^ ack2_b;
+      ack_swap = ack_differ & ack_differed & (ack2_a ^ ack_last_a);
+      ack_again = ack_differ & ack_differed & ~(ack2_a ^ ack_last_a);
+
+      // filters, the last sample repeated while the chains differ
       level_next = level;
       for (int i = 0; i < fault_count; i++) begin
-        if (sync2_a[i] != sync2_b[i] || sync2_a[i] == level[i]) begin
+        if (line_differ[i]) line_sample = (level[i] ^ (filter_count[i] != 0)) ^ line_swap[i];
+        else line_sample = sync2_a[i];
+        if (line_sample == level[i]) begin
           filter_count[i] = '0;
         end else if (filter_count[i] >= filter_length[i]) begin
-          level_next[i]   = sync2_a[i];
+          level_next[i]   = line_sample;
           filter_count[i] = '0;
         end else begin
           filter_count[i] = filter_count[i] + 4'd1;
@@ -1725,10 +1749,9 @@ package jf_ref_pkg;
       if (fifo_stamp_error[p]) detect_next[INT_LOG_PARITY] = 1'b1;
       if (log_total() > depth) detect_next[INT_LOG_PARITY] = 1'b1;
 
-      // synchronizer chains apart on two cycles, or held copies apart
-      if ((sync_differed & (sync2_a ^ sync2_b) & enabled & fault_mask) != 0)
-        detect_next[INT_FAULT_SYNC] = 1'b1;
-      if ((((ack_differed & (ack2_a ^ ack2_b)) | (ack_held_a ^ ack_held_b)) & ack_mask) != 0)
+      // synchronizer chains apart the same way on two cycles, or held copies apart
+      if ((line_again & enabled & fault_mask) != 0) detect_next[INT_FAULT_SYNC] = 1'b1;
+      if (((ack_again | (ack_held_a ^ ack_held_b)) & ack_mask) != 0)
         detect_next[INT_ACK_SYNC] = 1'b1;
       if (rst_differed && (rst_a2 != rst_b2)) detect_next[INT_RST_SYNC] = 1'b1;
       intfault = detect | (intfault & ~intfault_clear);
@@ -1820,7 +1843,8 @@ package jf_ref_pkg;
       occ = level_next & enabled & ~gated;
       gated = level_next & enabled;
       level = level_next;
-      sync_differed = sync2_a ^ sync2_b;
+      sync_differed = line_differ;
+      sync_last_a = sync2_a;
       sync2_a = sync1_a;
       sync2_b = sync1_b;
       sync1_a = (fault & fault_mask) | inject;
@@ -1829,10 +1853,10 @@ package jf_ref_pkg;
       for (int p = 0; p < pair_count; p++) ack_port[p] = rb_ack[p];
       ack_port[pair_count] = rst_ack;
       ack_port[pair_count+1] = err_ack;
-      ack_agree = ~(ack2_a ^ ack2_b);
-      ack_differed = ack2_a ^ ack2_b;
-      ack_held_a = (ack_agree & ack2_a) | (~ack_agree & ack_held_a);
-      ack_held_b = (ack_agree & ack2_b) | (~ack_agree & ack_held_b);
+      ack_held_a = (~ack_differ & ack2_a) | (ack_differ & (ack_held_a ^ ack_swap));
+      ack_held_b = (~ack_differ & ack2_b) | (ack_differ & (ack_held_b ^ ack_swap));
+      ack_differed = ack_differ;
+      ack_last_a = ack2_a;
       ack2_a = ack1_a;
       ack2_b = ack1_b;
       ack1_a = ack_port;

@@ -445,6 +445,8 @@ package jf_tests_pkg;
         "sync_rst_ack_upset": test_sync_rst_ack_upset();
         "sync_rb_ack_upset": test_sync_rb_ack_upset();
         "sync_edge_skew": test_sync_edge_skew();
+        "sync_line_pulse_lag": test_sync_line_pulse_lag();
+        "sync_ack_pulse_lag": test_sync_ack_pulse_lag();
         // reset synchronizer chains
         "rst_chain_upset": test_rst_chain_upset();
         "rst_short_pulse": test_rst_short_pulse();

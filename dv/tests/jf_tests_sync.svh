@@ -28,7 +28,9 @@
       jf_ref_pkg::SYNC_RST_A1: return "u_reset_sync.u_chain_a.stage1_q";
       jf_ref_pkg::SYNC_RST_A2: return "u_reset_sync.u_chain_a.stage2_q";
       jf_ref_pkg::SYNC_RST_B1: return "u_reset_sync.u_chain_b.stage1_q";
-      default: return "u_reset_sync.u_chain_b.stage2_q";
+      jf_ref_pkg::SYNC_RST_B2: return "u_reset_sync.u_chain_b.stage2_q";
+      jf_ref_pkg::SYNC_LINE_LAST_A: return "u_input.last_a_q";
+      default: return "u_ack_sync.last_a_q";
     endcase
   endfunction
 
@@ -67,6 +69,8 @@
       jf_ref_pkg::SYNC_RST_A2: `JF_DUT.u_reset_sync.u_chain_a.stage2_q <= value;
       jf_ref_pkg::SYNC_RST_B1: `JF_DUT.u_reset_sync.u_chain_b.stage1_q <= value;
       jf_ref_pkg::SYNC_RST_B2: `JF_DUT.u_reset_sync.u_chain_b.stage2_q <= value;
+      jf_ref_pkg::SYNC_LINE_LAST_A: `JF_DUT.u_input.last_a_q[index] <= value;
+      jf_ref_pkg::SYNC_ACK_LAST_A: `JF_DUT.u_ack_sync.last_a_q[index] <= value;
       default: tb_error("testbench: no such synchronizer flop");
     endcase
   endtask
@@ -215,7 +219,7 @@
     // a disagreement on an ignored line that lasts past its unmasking is detected
     if (!high) foreach (lines[l]) sync_unmask_case(lines[l]);
 
-    // a one-cycle disagreement inside a qualifying run restarts it
+    // a one-cycle disagreement repeats the last sample, which delays a run only at its start
     if (!high) begin
       foreach (lines[l]) begin
         foreach (filters[f]) begin
@@ -229,7 +233,8 @@
   endtask
 
   // The line rises on edge first, and the chain is forced low for one cycle offset cycles into
-  // the run that both chains read from cycle first + 1. The run starts again after that cycle.
+  // the run that both chains read from cycle first + 1. The filter takes its last sample again
+  // in that cycle, which is the old level at offset 0 and the new one later in the run.
   task sync_restart_case(int fault, jf_ref_pkg::sync_flop_e flop, int filter, int offset);
     string what;
     longint first, differs;
@@ -255,7 +260,7 @@
     before_edge(differs + (sync_first_stage(flop) ? 0 : 1));
     sync_force(flop, fault, 0, 1);
     wait_pin(0, filter + 12, what);
-    check_eq({what, ": pin fall edge"}, differs + filter + 6, pin_fall_edge);
+    check_eq({what, ": pin fall edge"}, first + filter + 6 + (offset == 0), pin_fall_edge);
     check_eq({what, ": pin falls"}, falls + 1, pin_falls);
     tick(10);
     line(fault, 0);
@@ -263,7 +268,7 @@
     check_intfault(-1, what);
     drain_log();
     check_eq({what, ": log entries"}, 1, log_seen.size() - entries);
-    expect_entry(fault, differs + filter, SEV_FATAL, 0, what);
+    expect_entry(fault, first + filter + (offset == 0), SEV_FATAL, 0, what);
     release_pin({what, ", release"});
   endtask
 
@@ -762,5 +767,350 @@
         skew_rb_ack_case(NUM_PAIRS - 1, skew_e'(skew), 1, window);
       end
     end
+    audit_log(-1, 64);
+  endtask
+
+  // pulses about one period wide, seen one edge later by one chain
+
+  // drives a fault line or an acknowledge, with the acknowledge's own model left silent
+  function void drive_port(bit line_flop, int index, bit value);
+    if (line_flop) line(index, value);
+    else if (index == ack_bit_err()) pmic_cfg.ack_level = value;
+    else if (index == ack_bit_rst()) $root.jf_tb_top.rstc.ack = value;
+    else if (index == 0) $root.jf_tb_top.g_pair[0].g_model.pair.ack = value;
+    else tb_error($sformatf("testbench: acknowledge bit %0d is not driven by the tests", index));
+  endfunction
+
+  // The port is high for width cycles from edge first. A late chain's first flop reads in each
+  // cycle from first to first + width what the other chain's first flop read one cycle before.
+  // An upset of last_a_q in cycle first + upset_offset is forced to upset_value when the offset
+  // is not negative.
+  task lag_pulse(bit line_flop, int index, skew_e skew, int width, output longint first,
+                 input int upset_offset = -1, input bit upset_value = 0);
+    jf_ref_pkg::sync_flop_e late;
+    longint last;
+    if (line_flop) late = skew == SKEW_LAG_A ? jf_ref_pkg::SYNC_LINE_A1 : jf_ref_pkg::SYNC_LINE_B1;
+    else late = skew == SKEW_LAG_A ? jf_ref_pkg::SYNC_ACK_A1 : jf_ref_pkg::SYNC_ACK_B1;
+    first = next_edge() + 2;
+    last  = first + (upset_offset > width ? upset_offset : width);
+    before_edge(first);
+    drive_port(line_flop, index, 1);
+    for (longint c = first; c <= last; c++) begin
+      before_edge(c + 1);
+      if (c == first + width - 1) drive_port(line_flop, index, 0);
+      if (skew_delay(skew) != 0 && c <= first + width) sync_force(late, index, c > first, 1);
+      if (upset_offset >= 0 && c == first + upset_offset) begin
+        // The input checker takes chain A's previous sample from the chain, not from last_a_q.
+        // It judges the upset cycle two edges later, so it is off until that edge has passed.
+        $assertkill;
+        sync_force(line_flop ? jf_ref_pkg::SYNC_LINE_LAST_A : jf_ref_pkg::SYNC_ACK_LAST_A, index,
+                   upset_value, 1);
+        tick(2);
+        $asserton;
+      end
+    end
+  endtask
+
+  function string severity_name(bit [1:0] sev);
+    case (sev)
+      SEV_IGNORE: return "ignored";
+      SEV_INTERRUPT: return "interrupt";
+      SEV_RECOVERABLE: return "recoverable";
+      default: return "fatal";
+    endcase
+  endfunction
+
+  // One pulse is one occurrence, stamped one edge later when a chain is late. Pulse capture.
+  task lag_line_case(int fault, bit [1:0] sev, int p, int filter, int width, skew_e skew);
+    string what;
+    longint first, stamp, rise;
+    int unsigned falls, requests;
+    int entries;
+    logic [31:0] word;
+    what = $sformatf(
+        "fault %0d %s to pair %0d, filter %0d, %0d-cycle pulse, %s",
+        fault,
+        severity_name(sev),
+        p,
+        filter,
+        width,
+        skew_name(skew)
+    );
+    set_policy(fault, sev, p, 0, filter, 0);
+    tick(4);
+    falls = pin_falls;
+    requests = pair_requests[p];
+    entries = log_seen.size();
+    lag_pulse(1, fault, skew, width, first);
+    stamp = first + filter + skew_delay(skew);
+    tick(filter + 12);
+
+    if (sev == SEV_FATAL) begin
+      check_eq({what, ": pin falls"}, falls + 1, pin_falls);
+      check_eq({what, ": pin fall edge"}, stamp + 6, pin_fall_edge);
+      check_eq({what, ": rollback requests"}, requests, pair_requests[p]);
+    end else begin
+      check_eq({what, ": pin falls"}, falls, pin_falls);
+      check_eq({what, ": rollback requests"}, requests + 1, pair_requests[p]);
+      check_eq({what, ": rb_req_o rise edge"}, stamp + 4, rb_req_rise_edge[p]);
+    end
+    check_intfault(-1, what);
+    rd(REG_STATUS0 + 12'(4 * (fault / 32)), word);
+    check_eq({what, ": status"}, 1, word[fault%32]);
+    rd(REG_LEVEL0 + 12'(4 * (fault / 32)), word);
+    check_eq({what, ": filtered level"}, 0, word[fault%32]);
+    drain_log();
+    check_eq({what, ": log entries"}, 1, log_seen.size() - entries);
+    expect_entry(fault, stamp, sev, 0, what);
+
+    if (sev == SEV_FATAL) release_if_asserted({what, ", release"});
+    else begin
+      wait_pair_done(p, 400, what);
+      check_eq({what, ": rollback requests after the episode"}, requests + 1, pair_requests[p]);
+    end
+    wr(REG_STATUS0 + 12'(4 * (fault / 32)), 32'h1 << (fault % 32));
+  endtask
+
+  // Chain B late across a one-cycle pulse, and last_a_q forced low in the cycle of the swap.
+  // The difference then reads as the same one twice, so FAULT_SYNC is set on edge first + 3
+  // and the pulse is lost.
+  task lag_line_last_a_case(int fault, int p);
+    string what;
+    longint first;
+    int unsigned falls, requests;
+    int entries;
+    logic [31:0] word;
+    what = $sformatf("fault %0d, chain B one cycle late, u_input.last_a_q forced low at the swap",
+                     fault);
+    set_policy(fault, SEV_RECOVERABLE, p, 0, 0, 0);
+    tick(4);
+    falls = pin_falls;
+    requests = pair_requests[p];
+    entries = log_seen.size();
+    lag_pulse(1, fault, SKEW_LAG_B, 1, first, 2, 0);
+    tick(12);
+    check_eq({what, ": pin falls"}, falls + 1, pin_falls);
+    check_eq({what, ": pin fall edge"}, first + 6, pin_fall_edge);
+    check_eq({what, ": rollback requests"}, requests, pair_requests[p]);
+    check_intfault(INT_FAULT_SYNC, what);
+    rd(REG_STATUS0 + 12'(4 * (fault / 32)), word);
+    check_eq({what, ": status"}, 0, word[fault%32]);
+    check_sync_log(entries, INT_FAULT_SYNC, first + 3, what);
+    clear_intfault();
+    release_if_asserted({what, ", release"});
+  endtask
+
+  // last_a_q forced alone while both chains agree changes nothing
+  task last_a_alone_case(bit line_flop, int index, int cycles);
+    string what;
+    int unsigned falls, rises;
+    int entries;
+    what = $sformatf("%s[%0d] forced high for %0d cycles, chains agreeing",
+                     sync_flop_name(
+                         line_flop ? jf_ref_pkg::SYNC_LINE_LAST_A : jf_ref_pkg::SYNC_ACK_LAST_A
+                     ), index, cycles);
+    drain_log();
+    falls = pin_falls;
+    rises = pin_rises;
+    entries = log_seen.size();
+    sync_force(line_flop ? jf_ref_pkg::SYNC_LINE_LAST_A : jf_ref_pkg::SYNC_ACK_LAST_A, index, 1,
+               cycles);
+    tick(12);
+    check_eq({what, ": pin falls"}, falls, pin_falls);
+    check_eq({what, ": pin rises"}, rises, pin_rises);
+    check_intfault(-1, what);
+    check_sync_log(entries, -1, 0, what);
+  endtask
+
+  task test_sync_line_pulse_lag();
+    int lines[2];
+    int pairs[2];
+    int cases;
+    lines = '{0, NUM_FAULTS - 1};
+    pairs = '{0, NUM_PAIRS - 1};
+    cases = 0;
+    bring_up();
+    host_gaps(0, 0);
+    wr(REG_RB_WINDOW, 32);
+
+    foreach (lines[l]) begin
+      for (int skew = SKEW_NONE; skew <= SKEW_LAG_B; skew++) begin
+        lag_line_case(lines[l], SEV_RECOVERABLE, pairs[l], 0, 1, skew_e'(skew));
+        lag_line_case(lines[l], SEV_FATAL, pairs[l], 0, 1, skew_e'(skew));
+        lag_line_case(lines[l], l == 0 ? SEV_FATAL : SEV_RECOVERABLE, pairs[l], 2, 3,
+                      skew_e'(skew));
+        cases += 3;
+      end
+    end
+    foreach (lines[l]) begin
+      lag_line_last_a_case(lines[l], pairs[l]);
+      set_policy(lines[l], SEV_FATAL, pairs[l], 0, 0, 0);
+      last_a_alone_case(1, lines[l], 1);
+      last_a_alone_case(1, lines[l], 5);
+      cases += 3;
+    end
+    measure($sformatf("%0d pulses on faults 0 and %0d, chains agreeing or one chain late", cases,
+                      NUM_FAULTS - 1));
+    audit_log(-1, 64);
+  endtask
+
+  // The pin is asserted past its minimum time with a release pending, and a one-cycle
+  // acknowledge releases it, one edge later when a chain is late.
+  task lag_err_ack_case(skew_e skew, bit upset_last_a);
+    string what;
+    longint first;
+    int unsigned rises;
+    int entries;
+    logic [31:0] word;
+    what = $sformatf("one-cycle err_ack_i pulse, %s%s", skew_name(skew),
+                     upset_last_a ? string'(", u_ack_sync.last_a_q forced low at the swap") :
+                         string'(""));
+    pulse(1, 1);
+    wait_pin(0, 12, {what, ": fatal"});
+    tick(24);
+    wr(REG_ERR_RELEASE, 0);
+    rd(REG_STATE, word);
+    check_eq({what, ": STATE.RELEASE before the pulse"}, 1, word[STATE_RELEASE_BIT]);
+    check_eq({what, ": STATE.ACK_SEEN before the pulse"}, 0, word[STATE_ACK_SEEN_BIT]);
+    drain_log();
+    entries = log_seen.size();
+    rises = pin_rises;
+    if (upset_last_a) lag_pulse(0, ack_bit_err(), skew, 1, first, 2, 0);
+    else lag_pulse(0, ack_bit_err(), skew, 1, first);
+
+    if (!upset_last_a) begin
+      wait_pin(1, 20, what);
+      check_eq({what, ": release edge"}, first + 5 + skew_delay(skew), pin_rise_edge);
+      check_eq({what, ": pin rises"}, rises + 1, pin_rises);
+      check_intfault(-1, what);
+      check_sync_log(entries, -1, 0, what);
+      return;
+    end
+
+    // the acknowledge is lost and ACK_SYNC cancels the request
+    tick(20);
+    check_eq({what, ": pin rises"}, rises, pin_rises);
+    rd(REG_STATE, word);
+    check_eq({what, ": STATE.RELEASE"}, 0, word[STATE_RELEASE_BIT]);
+    check_eq({what, ": STATE.ACK_SEEN"}, 0, word[STATE_ACK_SEEN_BIT]);
+    check_intfault(INT_ACK_SYNC, what);
+    check_sync_log(entries, INT_ACK_SYNC, first + 3, what);
+    clear_intfault();
+    wr(REG_ERR_RELEASE, 0);
+    pmic_cfg.ack_level = 1;
+    tick(3);
+    pmic_cfg.ack_level = 0;
+    wait_pin(1, 20, {what, ", release"});
+  endtask
+
+  // the reset handshake completed by a one-cycle acknowledge
+  task lag_rst_ack_case(skew_e skew);
+    string what;
+    longint first, rise, fall, irq_edge;
+    logic [31:0] word;
+    what = $sformatf("one-cycle rst_ack_i pulse, %s", skew_name(skew));
+    clear_events();
+    pulse(1, 1);
+    wait_rst_req(1, 12, what, rise);
+    tick(4);
+    lag_pulse(0, ack_bit_rst(), skew, 1, first);
+    wait_rst_req(0, 12, what, fall);
+    check_eq({what, ": request fall edge"}, first + 3 + skew_delay(skew), fall);
+    wait_irq(12, what, irq_edge);
+    check_eq({what, ": RST_DONE interrupt edge"}, first + 6 + skew_delay(skew), irq_edge);
+    rd(REG_STATE, word);
+    check_eq({what, ": STATE.RST"}, RST_DONE, word[STATE_RST_LSB+:RST_STATE_W]);
+    rd(REG_EVENTS, word);
+    check_eq({what, ": RST_DONE event"}, 1, word[EV_RST_DONE]);
+    check_eq({what, ": RST_TIMEOUT event"}, 0, word[EV_RST_TIMEOUT]);
+    check_intfault(-1, what);
+    clear_events();
+    release_if_asserted({what, ", release"});
+  endtask
+
+  // pair 0's rollback handshake completed by a one-cycle acknowledge
+  task lag_rb_ack_case(skew_e skew, int fault, int window);
+    string what;
+    longint first, rise, fall, irq_edge;
+    int unsigned requests, falls;
+    logic [31:0] word;
+    what = $sformatf("one-cycle rb_ack_i[0] pulse, %s", skew_name(skew));
+    clear_events();
+    requests = pair_requests[0];
+    falls = pin_falls;
+    pulse(fault, 1);
+    wait_rb_req(0, 1, 12, what, rise);
+    tick(4);
+    lag_pulse(0, 0, skew, 1, first);
+    wait_rb_req(0, 0, 12, what, fall);
+    check_eq({what, ": request fall edge"}, first + 3 + skew_delay(skew), fall);
+    rd(REG_PAIR_STATE, word);
+    check_eq({what, ": PAIR_STATE"}, PAIR_OBSERVE, pair_state_of(word, 0));
+    wait_irq(window + 12, what, irq_edge);
+    check_eq({what, ": RB_DONE interrupt edge"}, first + 6 + window + skew_delay(skew), irq_edge);
+    rd(REG_PAIR_STATE, word);
+    check_eq({what, ": PAIR_STATE after the window"}, PAIR_ACTIVE, pair_state_of(word, 0));
+    rd(REG_EVENTS, word);
+    check_eq({what, ": RB_DONE event"}, 1, word[EV_RB_DONE]);
+    check_eq({what, ": rollback requests"}, requests + 1, pair_requests[0]);
+    check_eq({what, ": pin falls"}, falls, pin_falls);
+    check_intfault(-1, what);
+    clear_events();
+  endtask
+
+  task test_sync_ack_pulse_lag();
+    int window;
+    int cases;
+    window = 32;
+    cases  = 0;
+    bring_up();
+    host_gaps(0, 0);
+    wr(REG_ERR_MIN, 16);
+    set_policy(1, SEV_FATAL, 0, 0, 0, 0);
+    set_policy(2, SEV_RECOVERABLE, 0, 0, 0, 0);
+
+    pmic_cfg.ack_manual = 1;
+    pmic_cfg.ack_level  = 0;
+    for (int skew = SKEW_NONE; skew <= SKEW_LAG_B; skew++) begin
+      lag_err_ack_case(skew_e'(skew), 0);
+      cases++;
+    end
+    lag_err_ack_case(SKEW_LAG_B, 1);
+    pulse(1, 1);
+    wait_pin(0, 12, "fatal before the last_a_q upsets");
+    wr(REG_ERR_RELEASE, 0);
+    last_a_alone_case(0, ack_bit_err(), 1);
+    last_a_alone_case(0, ack_bit_err(), 5);
+    cases += 3;
+    pmic_cfg.ack_level = 1;
+    tick(3);
+    pmic_cfg.ack_level = 0;
+    wait_pin(1, 20, "release after the last_a_q upsets");
+    pmic_cfg.ack_manual = 0;
+
+    wr(REG_CTRL, 32'h1 << CTRL_RST_REQ_EN_BIT);
+    wr(REG_EVENT_EN, 32'h1 << EV_RST_DONE);
+    rstc_cfg.never_answer = 1;
+    rstc_cfg.hold_high = 1;
+    for (int skew = SKEW_NONE; skew <= SKEW_LAG_B; skew++) begin
+      lag_rst_ack_case(skew_e'(skew));
+      cases++;
+    end
+    rstc_cfg.never_answer = 0;
+    rstc_cfg.hold_high = 0;
+    wr(REG_CTRL, 32'h0);
+
+    wr(REG_RB_WINDOW, window);
+    wr(REG_RB_TIMEOUT, 1000);
+    wr(REG_EVENT_EN, 32'h1 << EV_RB_DONE);
+    pair_cfg[0].never_ack = 1;
+    pair_cfg[0].hold_ack  = 1;
+    for (int skew = SKEW_NONE; skew <= SKEW_LAG_B; skew++) begin
+      lag_rb_ack_case(skew_e'(skew), 2, window);
+      cases++;
+    end
+    pair_cfg[0].never_ack = 0;
+    pair_cfg[0].hold_ack  = 0;
+    measure($sformatf("%0d one-cycle acknowledges on err_ack_i, rst_ack_i and rb_ack_i[0]", cases));
     audit_log(-1, 64);
   endtask
