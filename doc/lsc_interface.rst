@@ -606,14 +606,69 @@ next edge.
 Synchronizers
 -------------
 
-``rb_req_i`` and ``pair_isolate_i`` each enter through two two-flop chains and
-two held copies. A copy moves to a new value only at an edge at which both
-chains show it, and the level used by the state machine changes only when
-both copies have changed. When both chains' first flops sample a new value at
+``rb_req_i`` (bit 0) and ``pair_isolate_i`` (bit 1) each enter through two
+chains of two flops, A and B, and two held copies ``ha`` and ``hb``. Every
+flop is cleared by reset. For one bit, chain A and the copies are::
+
+   a1a[t] = port sampled at edge t
+   a2a[t] = a1a[t-1]
+   d[t]   = a2a[t] ^ a2b[t]
+   dq[t]  = d[t-1]
+   aq[t]  = a2a[t-1]
+   swap   = d & dq & (a2a ^ aq)
+   again  = d & dq & ~(a2a ^ aq)
+   ha[t]  = d[t-1] ? ha[t-1] ^ swap[t-1] : a2a[t-1]
+   hb[t]  = d[t-1] ? hb[t-1] ^ swap[t-1] : a2b[t-1]
+   s[t]   = (ha[t] == hb[t]) ? ha[t] : s[t-1]
+
+Chain B (``a1b``, ``a2b``) has the same equations as chain A, and ``s`` is
+the level used by the state machine. While the chains agree, the copies take
+their sample. In a cycle in which they differ, the copies repeat their last
+sample, unless the difference is the opposite of the one in the cycle before
+(``swap``). That is a chain one edge late catching up while the other moves
+again, and the copies then take the value that the early chain left and the
+late chain now shows. When both chains' first flops sample a new value at
 edge ``e0``, the level is "seen" on edge ``S = e0 + 3``, the first edge whose
-transition uses it. Chains that differ on two consecutive cycles, or copies
-that differ, set the ``SYNC_ERROR`` event. A difference only ever delays an
-edge.
+transition uses it. A difference between the chains never makes an edge seen
+early.
+
+The same difference on two consecutive cycles (``again``) is a broken chain.
+``again``, or copies that differ, in cycle ``t`` set the ``SYNC_ERROR`` event
+on edge ``t + 1``. ``SYNC_ERROR`` is not a fatal cause and changes no state.
+
+In silicon an input that changes close to a sampling edge can resolve
+differently in the two chains for one cycle. This delays the input by at most
+one cycle and is not a fault. A pulse at least one clock period plus the
+setup and hold window of the first flops wide is sampled by each chain on at
+least one edge. While the two first flops sample less than one period apart,
+the chains then never show the same difference on two consecutive cycles, so
+such a pulse is seen once, at most one cycle late, and sets no event. The SDC
+bounds that skew. ``rb_req_i`` and ``pair_isolate_i`` have a maximum input
+delay of half a period, with setup timed to both first flops and the clock
+tree between them, so the two flops see an edge less than half a period
+apart. A shorter pulse can be missed by one or both chains, and when one chain
+captures it on two edges and the other on none it sets SYNC_ERROR.
+
+A synchronizer flop forced to a value ``v`` in cycles ``a`` to ``b`` (see
+`Test access`_) reads ``v`` in each of those cycles, and every equation that
+uses it sees ``v``. The force is applied after edge ``a`` and released before
+edge ``b + 1``, where the flop's own equation resumes. These consequences
+follow from the equations:
+
+* A chain flop forced for one cycle against the other chain sets nothing.
+  It can delay an edge by one cycle or mask a one-cycle pulse.
+* A chain flop forced to one value for two cycles or more, while the other
+  chain shows the opposite value, sets ``SYNC_ERROR``.
+* A chain one edge late across a pulse is modelled by forcing chain B's first
+  flop to the value that chain A's first flop held one cycle earlier. In the
+  cycle in which ``a1a`` first shows the pulse, ``a1b`` is forced to the old
+  value, and in the next cycle to the pulse value. That edge of the pulse is
+  then seen one cycle late, a one-cycle pulse is seen once, and
+  nothing is set.
+* A forced held copy sets ``SYNC_ERROR`` on the edge after each cycle in which
+  it differs from the other copy, and ``s`` holds while the copies differ.
+* A forced ``dq``, ``aq`` or level flop has no effect while the chains and the
+  copies agree.
 
 Transitions
 -----------
@@ -1103,7 +1158,8 @@ Interrupt
 
 Each event sets its ``IRQ_STATUS`` bit on the edge given above. ``FATAL`` and
 ``ISOLATED`` are set on the edge after the state becomes FAILED or ISOLATED,
-and ``SYNC_ERROR`` on the edge after the chains or copies differ. A set and
+and ``SYNC_ERROR`` on the edge after a cycle with ``again`` or with the
+copies apart (see `Synchronizers`_). A set and
 a write-1 clear of one bit on the same edge leave it set. ``irq_o[t]`` is the
 OR of ``IRQ_STATUS[t-1] & IRQ_ENABLE[t-1]``.
 
@@ -1160,8 +1216,12 @@ Tests may force or deposit these flops, named relative to jf_lsc:
      - parity of store queue slot i
    * - ``u_cmp.group_q``
      - group flags, one per group
-   * - ``u_ctrl.u_fcu_sync``
-     - jf_ack_sync of ``{pair_isolate_i, rb_req_i}``, bit 0 ``rb_req_i``
+   * - ``u_ctrl.u_fcu_sync.u_chain_a.stage1_q``, ``stage2_q``, the same in
+       ``u_chain_b``, and ``u_ctrl.u_fcu_sync.held_a_q``, ``held_b_q``,
+       ``differ_q``, ``last_a_q``, ``level_q``
+     - ``a1a``, ``a2a``, ``a1b``, ``a2b``, ``ha``, ``hb``, ``dq``, ``aq`` and
+       ``s[t-1]`` of the synchronizers (see `Synchronizers`_), 2 bits each,
+       bit 0 ``rb_req_i``
    * - ``u_reset_sync.u_chain_a.stage1_q``, ``stage2_q``, the same in
        ``u_chain_b``
      - first and second flop of each reset chain

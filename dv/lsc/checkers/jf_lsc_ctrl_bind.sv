@@ -8,6 +8,9 @@ bind jf_lsc_ctrl jf_lsc_ctrl_checker u_ctrl_checker (
     .state_parity    (state_parity_q),
     .rb_seen         (rb_seen),
     .isolate_seen    (isolate_seen),
+    .sync_agree      (~(u_fcu_sync.u_chain_a.stage1_q ^ u_fcu_sync.u_chain_b.stage1_q |
+                        u_fcu_sync.u_chain_a.stage2_q ^ u_fcu_sync.u_chain_b.stage2_q |
+                        u_fcu_sync.held_a_q ^ u_fcu_sync.held_b_q)),
     .mismatch_now    (mismatch_now_i),
     .chk_valid       (chk_valid_i),
     .chk_clean       (chk_clean_i),

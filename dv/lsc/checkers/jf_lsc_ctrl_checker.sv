@@ -8,6 +8,7 @@ module jf_lsc_ctrl_checker (
     state_parity,
     rb_seen,
     isolate_seen,
+    sync_agree,
     mismatch_now,
     chk_valid,
     chk_clean,
@@ -42,6 +43,8 @@ module jf_lsc_ctrl_checker (
   input logic state_parity;
   input logic rb_seen;
   input logic isolate_seen;
+  // per synchronizer bit, both chains and both held copies agree
+  input logic [1:0] sync_agree;
   input logic mismatch_now;
   input logic chk_valid;
   input logic chk_clean;
@@ -106,6 +109,8 @@ module jf_lsc_ctrl_checker (
   logic               mismatch_out_prev;
   logic [        2:0] rb_req_history;
   logic [        2:0] isolate_history;
+  logic [        1:0] sync_agree_prev;
+  logic [        1:0] sync_agree_prev2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -123,6 +128,8 @@ module jf_lsc_ctrl_checker (
       mismatch_out_prev      <= 1'b0;
       rb_req_history         <= '0;
       isolate_history        <= '0;
+      sync_agree_prev        <= '1;
+      sync_agree_prev2       <= '1;
     end else begin
       next_prev              <= next;
       state_prev             <= state;
@@ -138,6 +145,8 @@ module jf_lsc_ctrl_checker (
       mismatch_out_prev      <= mismatch;
       rb_req_history         <= {rb_req_history[1:0], rb_req};
       isolate_history        <= {isolate_history[1:0], isolate};
+      sync_agree_prev        <= sync_agree;
+      sync_agree_prev2       <= sync_agree_prev;
     end
   end
 
@@ -217,13 +226,19 @@ module jf_lsc_ctrl_checker (
   assert property (@(posedge clk) disable iff (!rst_n) cause == (cause_prev | causes_prev))
   else $error("cause %b after %b with new causes %b", cause, cause_prev, causes_prev);
 
-  // synchronizers: a level is seen three edges after the first flops take it
+  // Synchronizers: a level is seen three edges after the first flops take it. A chain that
+  // differs from the other (one sampling late, or a forced flop) can delay it, which the tests
+  // check against the model, so the rule holds while the chains and copies agreed.
+  wire [1:0] sync_settled = sync_agree & sync_agree_prev & sync_agree_prev2;
+
   a_rb_req_seen :
-  assert property (@(posedge clk) disable iff (!rst_n) rb_seen == rb_req_history[2])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !sync_settled[0] || rb_seen == rb_req_history[2])
   else $error("rb_req_i seen as %0d, sampled %0d three edges back", rb_seen, rb_req_history[2]);
 
   a_isolate_seen :
-  assert property (@(posedge clk) disable iff (!rst_n) isolate_seen == isolate_history[2])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !sync_settled[1] || isolate_seen == isolate_history[2])
   else
     $error(
         "pair_isolate_i seen as %0d, sampled %0d three edges back", isolate_seen, isolate_history[2]

@@ -216,6 +216,35 @@ package jf_lsc_ref_pkg;
     int effect;
   } upset_t;
 
+  // flops of one bit of the rollback synchronizer, bit 0 rb_req_i and bit 1 pair_isolate_i
+  localparam int SYNC_A1 = 0;
+  localparam int SYNC_A2 = 1;
+  localparam int SYNC_B1 = 2;
+  localparam int SYNC_B2 = 3;
+  localparam int SYNC_HELD_A = 4;
+  localparam int SYNC_HELD_B = 5;
+  localparam int SYNC_BITS = 2;
+
+  typedef struct {
+    bit a1a;
+    bit a2a;
+    bit a1b;
+    bit a2b;
+    bit differ;
+    bit last_a;
+    bit held_a;
+    bit held_b;
+    bit level;
+  } ack_sync_t;
+
+  // a synchronizer flop that reads value in cycle [cycle]
+  typedef struct {
+    longint cycle;
+    int index;
+    int flop;
+    bit value;
+  } sync_force_t;
+
   class jf_lsc_ref_model;
 
     bit verbose = 0;
@@ -251,8 +280,10 @@ package jf_lsc_ref_pkg;
     longint drop_due = -1000;
     bit [FATAL_W-1:0] cause = 0;
     bit initialized = 0;
-    bit sync_rb[$];
-    bit sync_iso[$];
+    ack_sync_t sync[SYNC_BITS];
+    bit sync_error_late = 0;
+    sync_force_t sync_forces[$];
+    longint sync_error_edges[$];
 
     // predicted outputs at [e]
     bit m_run = 0;
@@ -431,8 +462,9 @@ package jf_lsc_ref_pkg;
       drop_due = -1000;
       cause = 0;
       initialized = 0;
-      sync_rb.delete();
-      sync_iso.delete();
+      foreach (sync[k]) sync[k] = '{default: 0};
+      sync_forces.delete();
+      sync_error_late = 0;
       m_run = 0;
       mismatch = 0;
       fatal = 0;
@@ -718,6 +750,12 @@ package jf_lsc_ref_pkg;
       if (q.addr !== s.sys_req_addr)
         tb_error($sformatf("system read 0x%08h, next read of M is 0x%08h", s.sys_req_addr, q.addr));
       requests[id].issue_edge = k;
+
+      // a device read that left the buffer on the stop edge is learnt one edge late
+      if (q.device && k == last_stop && !replay_held) begin
+        hold = 0;
+        hold_unsure = 1;
+      end
       if (reads_in_flight() > MAX_READS)
         tb_error($sformatf(
                  "read 0x%08h left the request buffer at %0d with %0d reads in flight",
@@ -940,6 +978,15 @@ package jf_lsc_ref_pkg;
       end else begin
         foreach (sys_reads[i]) begin
           if (sys_reads[i].request >= 0 && requests[sys_reads[i].request].device) begin
+            hold = 0;
+            hold_unsure = 1;
+          end
+        end
+
+        // a device read still on the port register fills the replay as well
+        foreach (requests[id]) begin
+          if (requests[id].device && !requests[id].write && requests[id].issue_edge >= 0 &&
+              requests[id].accept_edge < 0) begin
             hold = 0;
             hold_unsure = 1;
           end
@@ -1191,15 +1238,10 @@ package jf_lsc_ref_pkg;
       prior = state;
       prior2 = state_prev;
 
-      // synchronizers: a level sampled at e0 is seen at e0 + 3
-      sync_rb.push_back(s.rb_req);
-      sync_iso.push_back(s.isolate);
-      rb_seen  = 0;
-      iso_seen = 0;
-      if (sync_rb.size() > 3) begin
-        rb_seen  = sync_rb.pop_front();
-        iso_seen = sync_iso.pop_front();
-      end
+      // synchronizers: the levels at [e - 1], then the flops take edge e
+      rb_seen = sync[0].level;
+      iso_seen = sync[1].level;
+      set_events[EV_SYNC_ERROR] = sync_edge(s.rb_req, s.isolate);
 
       // the system port at [e - 1], the requests dropped by a stop at e - 1, then the bus at e
       port_edge(s);
@@ -1308,6 +1350,12 @@ package jf_lsc_ref_pkg;
         pslverr = apb_err;
         prdata = apb_rdata;
         prdata_mask = apb_rmask;
+
+        // a device read that left the buffer on S shows on the port only at [S]
+        if (apb_addr == LSC_REG_STATUS && !apb_err)
+          foreach (requests[i])
+          if (requests[i].device && !requests[i].write && requests[i].issue_edge == e - 1)
+            prdata[LSC_STATUS_REPLAY_BIT] = 1;
       end else if (apb_busy && !apb_write && e == apb_start + 2) begin
         apb_busy   = 0;
         completing = 1;
@@ -1542,6 +1590,69 @@ package jf_lsc_ref_pkg;
     longint capture_edge = -1000;
     bit word_committed = 0;
     bit ecc_fatal_late = 0;
+
+    // Both chains and held copies of each synchronizer bit. A swap is a late chain catching up
+    // while the early one moves again, so the copies take the late chain's sample. The same
+    // difference on two cycles, or copies that differ, is the error.
+    function bit sync_edge(bit rb_req, bit isolate);
+      bit port[SYNC_BITS];
+      bit differ, swap, again, error, late;
+      sync_force_t later[$];
+      port[0] = rb_req;
+      port[1] = isolate;
+      error   = 0;
+      foreach (sync[k]) begin
+        differ = sync[k].a2a ^ sync[k].a2b;
+        swap   = differ && sync[k].differ && (sync[k].a2a ^ sync[k].last_a);
+        again  = differ && sync[k].differ && !(sync[k].a2a ^ sync[k].last_a);
+        error |= again || (sync[k].held_a ^ sync[k].held_b);
+
+        // the older rule: copies move only while the chains agree, and any two cycles apart fail
+        if (break_kind == "sync") begin
+          error |= differ && sync[k].differ;
+          swap = 0;
+        end
+        sync[k].held_a = differ ? sync[k].held_a ^ swap : sync[k].a2a;
+        sync[k].held_b = differ ? sync[k].held_b ^ swap : sync[k].a2b;
+        sync[k].differ = differ;
+        sync[k].last_a = sync[k].a2a;
+        sync[k].a2a = sync[k].a1a;
+        sync[k].a2b = sync[k].a1b;
+        sync[k].a1a = port[k];
+        sync[k].a1b = port[k];
+      end
+
+      // forced flops read their value in this cycle, and the level sees them
+      foreach (sync_forces[i]) begin
+        if (sync_forces[i].cycle != e) continue;
+        case (sync_forces[i].flop)
+          SYNC_A1: sync[sync_forces[i].index].a1a = sync_forces[i].value;
+          SYNC_A2: sync[sync_forces[i].index].a2a = sync_forces[i].value;
+          SYNC_B1: sync[sync_forces[i].index].a1b = sync_forces[i].value;
+          SYNC_B2: sync[sync_forces[i].index].a2b = sync_forces[i].value;
+          SYNC_HELD_A: sync[sync_forces[i].index].held_a = sync_forces[i].value;
+          default: sync[sync_forces[i].index].held_b = sync_forces[i].value;
+        endcase
+      end
+      later = sync_forces.find(f) with (f.cycle > e);
+      sync_forces = later;
+      foreach (sync[k]) if (sync[k].held_a == sync[k].held_b) sync[k].level = sync[k].held_a;
+
+      if (break_kind == "sync_error") begin
+        late = sync_error_late;
+        sync_error_late = error;
+        error = late;
+      end
+      if (error) sync_error_edges.push_back(e);
+      return error;
+    endfunction
+
+    // a test forces a synchronizer flop to value in cycle [cycle]
+    function void sync_force(int index, int flop, bit value, longint cycle);
+      if (cycle <= e)
+        tb_error($sformatf("model: synchronizer force of cycle %0d reported at %0d", cycle, e));
+      else sync_forces.push_back('{cycle: cycle, index: index, flop: flop, value: value});
+    endfunction
 
     // a flop covered by the compare, flipped by a test, makes the check of this edge a mismatch
     longint forced_mismatch_edge = -1000;

@@ -69,5 +69,6 @@ module jf_lsc_tb_top #(
   `include "jf_lsc_tests_meet_access.svh"
   `include "jf_lsc_tests_upset_access.svh"
   `include "jf_lsc_tests_guard_access.svh"
+  `include "jf_lsc_tests_sync_access.svh"
 
 endmodule

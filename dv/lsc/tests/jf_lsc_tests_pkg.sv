@@ -197,6 +197,7 @@ package jf_lsc_tests_pkg;
     `include "jf_lsc_tests_guard.svh"
     `include "jf_lsc_tests_covered.svh"
     `include "jf_lsc_tests_control.svh"
+    `include "jf_lsc_tests_sync.svh"
 
     task finish_test();
       if (finished) return;
@@ -316,6 +317,10 @@ package jf_lsc_tests_pkg;
         "port_upset_accepted": test_port_upset_accepted();
         "request_read_held": test_request_read_held();
         "control_outputs_fatal": test_control_outputs_fatal();
+        "sync_rb_pulse_late": test_sync_rb_pulse_late();
+        "sync_isolate_pulse_late": test_sync_isolate_pulse_late();
+        "sync_handshake_late": test_sync_handshake_late();
+        "sync_chains_apart": test_sync_chains_apart();
         default: tb_error($sformatf("unknown test '%s'", name));
       endcase
     endtask
