@@ -532,12 +532,67 @@ can still happen at ``W + 1`` and none later.
 Handshake
 ---------
 
-``test_ack_i`` enters through two synchronizer chains and two held copies. The
-held level changes only when both copies have changed. When both chains' first
-flops sample a new value at edge ``e0``, the held level shows it in cycle ``e0 +
-2`` and is "seen" by a transition at ``e0 + 3``. Chains that differ for two
-consecutive cycles, or copies that differ, are an internal fault. A
-difference only ever delays an edge.
+``test_ack_i`` enters through two chains of two flops, A and B, and two held
+copies ``ha`` and ``hb``. Every flop is cleared by reset. Chain A and the
+copies are::
+
+   a1a[t] = test_ack_i sampled at edge t
+   a2a[t] = a1a[t-1]
+   d[t]   = a2a[t] ^ a2b[t]
+   dq[t]  = d[t-1]
+   aq[t]  = a2a[t-1]
+   swap   = d & dq & (a2a ^ aq)
+   again  = d & dq & ~(a2a ^ aq)
+   ha[t]  = d[t-1] ? ha[t-1] ^ swap[t-1] : a2a[t-1]
+   hb[t]  = d[t-1] ? hb[t-1] ^ swap[t-1] : a2b[t-1]
+   s[t]   = (ha[t] == hb[t]) ? ha[t] : s[t-1]
+
+Chain B (``a1b``, ``a2b``) has the same equations as chain A, and ``s`` is
+the held acknowledge. While the chains agree, the copies take their sample.
+In a cycle in which they differ, the copies repeat their last sample, unless
+the difference is the opposite of the one in the cycle before (``swap``).
+That is a chain one edge late catching up while the other moves again, and
+the copies then take the value that the early chain left and the late chain
+now shows. When both chains' first flops sample a new value at edge ``e0``,
+the held level shows it in cycle ``e0 + 2`` and is "seen" by a transition at
+``e0 + 3``. A difference between the chains never makes an edge seen early.
+The same difference on two consecutive cycles (``again``) is a broken chain.
+It and copies that differ are the internal fault ``ACK_SYNC`` (see `Internal
+faults`_).
+
+In silicon an input that changes close to a sampling edge can resolve
+differently in the two chains for one cycle. This delays the input by at most
+one cycle and is not a fault. A pulse at least one clock period plus the
+setup and hold window of the first flops wide is sampled by each chain on at
+least one edge. While the two first flops sample less than one period apart,
+the chains then never show the same difference on two consecutive cycles, so
+such a pulse is seen once, at most one cycle late, and raises no fault. The
+SDC bounds that skew. ``test_ack_i`` has a maximum input delay of half a
+period, with setup timed to both first flops and the clock tree between them,
+so the two flops see an edge less than half a period apart. A shorter pulse
+can be missed by one or both chains, and when one chain captures it on two
+edges and the other on none it raises ACK_SYNC.
+
+A synchronizer flop forced to a value ``v`` in cycles ``a`` to ``b`` (see
+`Test access`_) reads ``v`` in each of those cycles, and every equation that
+uses it sees ``v``. The force is applied after edge ``a`` and released before
+edge ``b + 1``, where the flop's own equation resumes. These consequences
+follow from the equations:
+
+* A chain flop forced for one cycle against the other chain raises no fault.
+  It can delay an edge by one cycle or mask a one-cycle pulse.
+* A chain flop forced to one value for two cycles or more, while the other
+  chain shows the opposite value, raises ``ACK_SYNC``.
+* A chain one edge late across a pulse is modelled by forcing chain B's first
+  flop to the value that chain A's first flop held one cycle earlier. In the
+  cycle in which ``a1a`` first shows the pulse, ``a1b`` is forced to the old
+  value, and in the next cycle to the pulse value. That edge of the pulse is
+  then seen one cycle late, a one-cycle pulse is seen once, and
+  no fault is raised.
+* A forced held copy raises ``ACK_SYNC`` in each cycle in which it differs
+  from the other copy, and ``s`` holds while the copies differ.
+* A forced ``dq``, ``aq`` or level flop has no effect while the chains and the
+  copies agree.
 
 REQUEST is entered at ``Q``. ``test_req_o`` rises at the first edge ``E > Q``
 such that in cycle ``E - 1`` the held acknowledge is low and the hand-back
@@ -797,8 +852,9 @@ Internal faults
      - the state and its parity disagree, or the state code is 7, at ``[t]``
    * - acknowledge synchronizer
      - 2 ``ACK_SYNC``
-     - the two chains of ``test_ack_i`` differ at ``[t-1]`` and ``[t]``, or
-       the held copies differ at ``[t]``
+     - the two chains of ``test_ack_i`` show the same difference at
+       ``[t-1]`` and ``[t]`` (``again`` at ``[t]``, see `Handshake`_), or the
+       held copies differ at ``[t]``
    * - reset synchronizer
      - 3 ``RESET_SYNC``
      - the two chains of the reset synchronizer differ at ``[t-1]`` and
@@ -835,10 +891,15 @@ range, or it writes a configuration register while the block is busy in cycle
 ``S - 1`` or ``CTRL.LOCK`` is set. The block is busy in a cycle when the state
 is not IDLE or a start is accepted in it, so an accepted configuration write
 lands no later than the edge a session starts, and that session uses it.
-A ``CTRL`` write counts as a configuration write when its ``PERIODIC`` bit
-differs from the current value. ``START`` and ``ABORT`` are writable in every
-state and after ``LOCK``. A read is refused only for an unmapped or misaligned
-address, and then returns 0. Reserved bits of a write are ignored.
+A ``CTRL`` write counts as a configuration write when it changes ``PERIODIC``
+from 0 to 1, and a ``PERIOD`` write when its value is not 0. A write that
+clears ``PERIODIC`` or writes 0 to ``PERIOD`` stops periodic sessions and is
+refused only while ``CTRL.LOCK`` is set, so it is accepted in every state. No
+session reads either register, so the running session goes on unchanged, and
+`Start`_ gives the last expiry after such a write. ``START`` and ``ABORT`` are
+writable in every state and after ``LOCK``. A read is refused only for an
+unmapped or misaligned address, and then returns 0. Reserved bits of a write
+are ignored.
 
 Register map
 ------------
@@ -1107,9 +1168,21 @@ column gives the outcome of an upset of one flop of the row.
    * - ``u_ctrl.state_q``, ``u_ctrl.state_parity_q``
      - session state and its parity
      - state fault
-   * - ``u_ctrl.u_ack_sync``
-     - jf_ack_sync of ``test_ack_i``
-     - an acknowledge edge seen late, or ``ACK_SYNC``
+   * - ``u_ctrl.u_ack_sync.u_chain_a.stage1_q``, ``stage2_q``, the same in
+       ``u_chain_b``
+     - ``a1a``, ``a2a``, ``a1b`` and ``a2b`` of the acknowledge synchronizer
+       (see `Handshake`_)
+     - an acknowledge edge seen one cycle late or a one-cycle pulse
+       missed, no fault
+   * - ``u_ctrl.u_ack_sync.held_a_q``, ``held_b_q``
+     - held copies ``ha`` and ``hb``
+     - ``ACK_SYNC``, and ``s`` holds for that cycle
+   * - ``u_ctrl.u_ack_sync.differ_q``, ``last_a_q``
+     - ``dq`` and ``aq``
+     - none
+   * - ``u_ctrl.u_ack_sync.level_q``
+     - ``s[t-1]``, read only while the copies differ
+     - none
    * - ``u_reset_sync``
      - the reset synchronizer
      - ``RESET_SYNC``, no reset

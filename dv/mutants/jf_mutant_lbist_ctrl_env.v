@@ -45,7 +45,7 @@ module jf_mutant_lbist_ctrl_env #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer OBSERVED_W = LB_STATE_W + 3 + LB_SE_SETTLE_W + LB_TIMEOUT_W + LB_HB_W +
-      LB_HB_COUNT_W + LB_PERIOD_W + 13 + LB_OUTCOME_W + LB_INT_W + 4 + 4;
+      LB_HB_COUNT_W + LB_PERIOD_W + 13 + LB_OUTCOME_W + LB_INT_W + 5 + 4;
 
   input wire clk;
   input wire rst_n;
@@ -126,7 +126,7 @@ module jf_mutant_lbist_ctrl_env #(
   wire peek_run_start;
   wire peek_missed;
   wire [LB_INT_W-1:0] peek_int_fault;
-  wire [3:0] peek_ack_held;
+  wire [4:0] peek_ack_held;
   wire [3:0] peek_ack_chains;
 
   wire [OBSERVED_W-1:0] registers;

@@ -41,6 +41,7 @@ connect -nounset -set peek_ack_held[0] u_ctrl.u_ack_sync.held_a_q
 connect -nounset -set peek_ack_held[1] u_ctrl.u_ack_sync.held_b_q
 connect -nounset -set peek_ack_held[2] u_ctrl.u_ack_sync.level_q
 connect -nounset -set peek_ack_held[3] u_ctrl.u_ack_sync.differ_q
+connect -nounset -set peek_ack_held[4] u_ctrl.u_ack_sync.last_a_q
 connect -nounset -set peek_ack_chains[0] u_ctrl.u_ack_sync.u_chain_a.stage1_q
 connect -nounset -set peek_ack_chains[1] u_ctrl.u_ack_sync.u_chain_a.stage2_q
 connect -nounset -set peek_ack_chains[2] u_ctrl.u_ack_sync.u_chain_b.stage1_q

@@ -3,7 +3,13 @@ module jf_lbist_ctrl_checker (
     rst_n,
     state,
     state_parity,
+    test_ack,
+    ack_a,
+    ack_b,
+    ack_held_a,
+    ack_held_b,
     ack_level,
+    ack_error,
     start_cmd,
     abort_cmd,
     expiry,
@@ -38,7 +44,14 @@ module jf_lbist_ctrl_checker (
   input logic rst_n;
   input logic [LB_STATE_W-1:0] state;
   input logic state_parity;
+  input logic test_ack;
+  // second flops of the two acknowledge chains and the held copies
+  input logic ack_a;
+  input logic ack_b;
+  input logic ack_held_a;
+  input logic ack_held_b;
   input logic ack_level;
+  input logic ack_error;
   input logic start_cmd;
   input logic abort_cmd;
   input logic expiry;
@@ -134,7 +147,9 @@ module jf_lbist_ctrl_checker (
           recorded = 1'b1;
         end
       end
-      LB_ST_RESET: if (here == LB_TIMEOUT_W'(se_settle) + LB_TIMEOUT_W'(LB_CUT_RESET_CYCLES)) next = LB_ST_RELEASE;
+      LB_ST_RESET:
+      if (here == LB_TIMEOUT_W'(se_settle) + LB_TIMEOUT_W'(LB_CUT_RESET_CYCLES))
+        next = LB_ST_RELEASE;
       LB_ST_RELEASE: if (here > LB_TIMEOUT_W'(se_settle) && !ack_level) next = LB_ST_IDLE;
       default: ;
     endcase
@@ -142,6 +157,34 @@ module jf_lbist_ctrl_checker (
       next = iso ? LB_ST_RESET : LB_ST_IDLE;
       next_outcome = LB_OUT_ABORTED;
       recorded = 1'b1;
+    end
+  end
+
+  // acknowledge synchronizer terms of this cycle
+  logic [2:0] ack_history;
+  logic ack_differ_prev;
+  logic ack_a_prev;
+  logic ack_held_a_due;
+  logic ack_held_b_due;
+
+  wire ack_differ = ack_a ^ ack_b;
+  wire ack_swap = ack_differ && ack_differ_prev && (ack_a ^ ack_a_prev);
+  wire ack_again = ack_differ && ack_differ_prev && !(ack_a ^ ack_a_prev);
+  wire ack_copies_apart = ack_held_a ^ ack_held_b;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_history     <= '0;
+      ack_differ_prev <= 1'b0;
+      ack_a_prev      <= 1'b0;
+      ack_held_a_due  <= 1'b0;
+      ack_held_b_due  <= 1'b0;
+    end else begin
+      ack_history     <= {ack_history[1:0], test_ack};
+      ack_differ_prev <= ack_differ;
+      ack_a_prev      <= ack_a;
+      ack_held_a_due  <= ack_differ ? ack_held_a ^ ack_swap : ack_a;
+      ack_held_b_due  <= ack_differ ? ack_held_b ^ ack_swap : ack_b;
     end
   end
 
@@ -226,6 +269,36 @@ module jf_lbist_ctrl_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
       !(state == LB_ST_SETUP && state_prev != LB_ST_SETUP) || (state_prev == LB_ST_REQUEST && ack_level_prev))
   else $error("SETUP entered from state %0d", state_prev);
+
+  // Acknowledge synchronizer: the held level is the port three edges back
+  // when the chains agreed in the cycle before. While they differ the copies
+  // hold, and on a swap they take the late chain's sample. A copy forced
+  // apart from the other is reported instead.
+  a_ack_seen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ack_differ_prev || ack_copies_apart || ack_level == ack_history[2])
+  else $error("acknowledge held at %0d, sampled %0d three edges back", ack_level, ack_history[2]);
+
+  a_ack_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ack_copies_apart || (ack_held_a == ack_held_a_due && ack_held_b == ack_held_b_due))
+  else
+    $error(
+        "held copies %0d %0d, the chain rule gives %0d %0d",
+        ack_held_a,
+        ack_held_b,
+        ack_held_a_due,
+        ack_held_b_due
+    );
+
+  a_ack_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ack_level == (ack_copies_apart ? ack_level_prev : ack_held_a))
+  else $error("acknowledge level %0d with held copies %0d %0d", ack_level, ack_held_a, ack_held_b);
+
+  a_ack_error :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_error == (ack_again || ack_copies_apart))
+  else $error("ACK_SYNC %0d, chains %0d %0d after %0d", ack_error, ack_a, ack_b, ack_a_prev);
 
   // CUT controls by the state of the cycle before, held over a state fault
   a_test_mode :

@@ -5,6 +5,21 @@ package jf_lbist_ref_pkg;
 
   import jf_lbist_tb_pkg::*;
 
+  // test_ack_i driven after edge m is sampled by both first flops at m + 1 and seen at m + 4
+  localparam int ACK_SEEN = 4;
+
+  // edges of one session, -1 where an event does not happen
+  typedef struct {
+    longint request;
+    longint req_rise;
+    longint setup;
+    longint reset;
+    longint req_fall;
+    longint idle;
+    bit [2:0] outcome;
+    longint ack_low_seen;
+  } session_plan_t;
+
   // result of one session's scan data
   typedef struct {
     logic [63:0] misr;
@@ -81,6 +96,8 @@ package jf_lbist_ref_pkg;
       missed_count = 0;
       events = '0;
       intfault = '0;
+      start_pending = 0;
+      next_expiry = -1;
     endfunction
 
     function logic [63:0] chain_bits();
@@ -311,16 +328,27 @@ package jf_lbist_ref_pkg;
       endcase
     endfunction
 
+    // a CTRL write that clears PERIODIC, or a PERIOD write of 0
+    function bit stop_write(logic [11:0] addr, logic [31:0] data);
+      return (addr == LB_REG_CTRL && periodic && !data[LB_CTRL_PERIODIC_BIT]) ||
+          (addr == LB_REG_PERIOD && data == 0);
+    endfunction
+
+    // The block is busy while state is not IDLE, and in the IDLE cycle in which a start is
+    // accepted, which the test marks with start_pending.
+    bit start_pending = 0;
+
     // predicted pslverr of a write, applied to the model when accepted
     function bit write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF,
                        logic [2:0] prot = 3'b001);
-      bit idle;
+      bit busy;
       bit cfg_write;
-      idle = state == LB_ST_IDLE;
+      busy = state != LB_ST_IDLE || start_pending;
       if (!mapped(addr) || read_only(addr) || strb != 4'hF || !prot[0]) return 1;
       cfg_write = config_reg(addr) ||
           (addr == LB_REG_CTRL && data[LB_CTRL_PERIODIC_BIT] != periodic);
-      if (cfg_write && (!idle || locked)) return 1;
+      if (cfg_write && locked) return 1;
+      if (cfg_write && busy && !stop_write(addr, data)) return 1;
       if (!in_range(addr, data)) return 1;
       case (addr)
         LB_REG_CTRL: begin
@@ -383,6 +411,198 @@ package jf_lbist_ref_pkg;
         LB_REG_INTFAULT: return 32'(intfault);
         default: return 32'h0;
       endcase
+    endfunction
+
+    // period timer, as the next expiry edge, -1 while it is stopped
+    longint next_expiry = -1;
+
+    function bit timer_on();
+      return periodic && period != 0;
+    endfunction
+
+    // a write completing at edge w, with the timer following it
+    function bit write_done_at(longint w, logic [11:0] addr, logic [31:0] data);
+      bit was_on;
+      bit err;
+      while (next_expiry >= 0 && next_expiry <= w) expired(next_expiry);
+      was_on = timer_on();
+      err = write(addr, data);
+      if (!err && !was_on && timer_on()) next_expiry = w + 1 + period;
+      if (!err && was_on && !timer_on() && next_expiry != w + 1) next_expiry = -1;
+      return err;
+    endfunction
+
+    // the expiry at edge e reloads from PERIOD[e-1]
+    function void expired(longint e);
+      next_expiry = timer_on() ? e + period : -1;
+    endfunction
+
+    // session edges for a system that drives test_ack_i rise_delay cycles after test_req_o rises
+    // and fall_delay cycles after it falls, with both chains agreeing, and for an ABORT write
+    // completing at abort_done (-1 for none)
+    function session_plan_t plan_session(longint q, longint ack_low_seen, int rise_delay,
+                                         int fall_delay, longint abort_done);
+      session_plan_t p;
+      longint ack_drive, t_end, test_time, limit;
+      p = '{default: -1, outcome: LB_OUT_NONE};
+      p.request = q;
+      p.req_rise = q + 1 > ack_low_seen ? q + 1 : ack_low_seen;
+      p.ack_low_seen = ack_low_seen;
+      limit = q + (quiesce_timeout == 0 ? 1 : longint'(quiesce_timeout));
+      ack_drive = p.req_rise + rise_delay;
+      p.setup = ack_drive + ACK_SEEN;
+
+      // ends in REQUEST
+      if (abort_done > q && abort_done <= p.setup && abort_done <= limit) begin
+        p.setup = -1;
+        p.outcome = LB_OUT_ABORTED;
+        p.idle = abort_done;
+        if (p.req_rise < abort_done) begin
+          p.req_fall = abort_done;
+          if (ack_drive < abort_done) p.ack_low_seen = abort_done + fall_delay + ACK_SEEN;
+        end else p.req_rise = -1;
+        return p;
+      end
+      if (p.setup > limit) begin
+        p.setup = -1;
+        p.outcome = LB_OUT_TIMEOUT;
+        p.idle = limit;
+        if (p.req_rise >= limit) p.req_rise = -1;
+        else begin
+          p.req_fall = limit;
+          if (ack_drive < limit) p.ack_low_seen = limit + fall_delay + ACK_SEEN;
+        end
+        return p;
+      end
+
+      // scan, compare and hand-back
+      test_time = scan_cycles() + 2;
+      t_end = p.setup + test_time - 2;
+      p.reset = p.setup + test_time;
+      p.outcome = LB_OUT_PASS;
+      if (abort_done > p.setup && abort_done - 1 < t_end) begin
+        p.reset = abort_done;
+        p.outcome = LB_OUT_ABORTED;
+      end else if (abort_done - 1 >= t_end && abort_done - 1 <= t_end + 1)
+        p.outcome = LB_OUT_ABORTED;
+      p.req_fall = p.reset + se_settle + LB_CUT_RESET_CYCLES + 1;
+      p.ack_low_seen = p.req_fall + fall_delay + ACK_SEEN;
+      p.idle = p.reset + 2 * se_settle + LB_CUT_RESET_CYCLES + 3;
+      if (p.ack_low_seen > p.idle) p.idle = p.ack_low_seen;
+      return p;
+    endfunction
+
+    // The sessions that the period timer starts from its next expiry up to edge last, at the
+    // present PERIOD, every start an expiry. Returns the count of expiries refused because a
+    // session was in progress, and the first of them.
+    function int plan_periodic(longint last, int rise_delay, int fall_delay, longint abort_done,
+                               ref session_plan_t plans[$], output longint first_refused);
+      int refused;
+      longint ack_low_seen;
+      longint e;
+      refused = 0;
+      first_refused = -1;
+      ack_low_seen = 0;
+      plans.delete();
+      e = next_expiry;
+      while (e >= 0 && e <= last) begin
+        if (plans.size() == 0 || plans[$].idle <= e - 1) begin
+          plans.push_back(plan_session(e, ack_low_seen, rise_delay, fall_delay, abort_done));
+          ack_low_seen = plans[$].ack_low_seen;
+        end else begin
+          if (refused == 0) first_refused = e;
+          refused++;
+        end
+        e = period != 0 ? e + period : -1;
+      end
+      return refused;
+    endfunction
+
+    // state in cycle t of a planned session
+    function bit [2:0] plan_state(session_plan_t p, longint t);
+      if (t < p.request || t >= p.idle) return LB_ST_IDLE;
+      if (p.setup < 0 || t < p.setup) return LB_ST_REQUEST;
+      if (t >= p.reset + se_settle + LB_CUT_RESET_CYCLES + 1) return LB_ST_RELEASE;
+      if (t >= p.reset) return LB_ST_RESET;
+      if (t >= p.setup + scan_cycles()) return LB_ST_COMPARE;
+      if (t >= p.setup + se_settle + 1) return LB_ST_TEST;
+      return LB_ST_SETUP;
+    endfunction
+
+  endclass
+
+  // jf_ack_sync of test_ack_i: two chains, the previous sample of chain A, two held copies and
+  // the last level seen by the session control, one step per clk edge
+  class jf_lbist_ack_sync_model;
+
+    bit q[SYNC_FLOPS];
+    bit forced[SYNC_FLOPS];
+    int unsigned swaps = 0;
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (q[k]) begin
+        q[k] = 0;
+        forced[k] = 0;
+      end
+    endfunction
+
+    // terms of the current cycle
+    function bit differ();
+      return q[SYNC_A2] ^ q[SYNC_B2];
+    endfunction
+
+    function bit swap();
+      return differ() & q[SYNC_DIFFER] & (q[SYNC_A2] ^ q[SYNC_LAST_A]);
+    endfunction
+
+    function bit again();
+      return differ() & q[SYNC_DIFFER] & ~(q[SYNC_A2] ^ q[SYNC_LAST_A]);
+    endfunction
+
+    function bit level();
+      return q[SYNC_HELD_A] == q[SYNC_HELD_B] ? q[SYNC_HELD_A] : q[SYNC_LEVEL];
+    endfunction
+
+    // ACK_SYNC seen in this cycle
+    function bit fault();
+      return again() | (q[SYNC_HELD_A] ^ q[SYNC_HELD_B]);
+    endfunction
+
+    // one edge, with ack the value of test_ack_i that the first flops sample
+    function void step(bit ack);
+      bit next[SYNC_FLOPS];
+      bit differs, swapped;
+      differs = differ();
+      swapped = swap();
+      if (swapped) swaps++;
+      next[SYNC_A1] = ack;
+      next[SYNC_B1] = ack;
+      next[SYNC_A2] = q[SYNC_A1];
+      next[SYNC_B2] = q[SYNC_B1];
+      next[SYNC_DIFFER] = differs;
+      next[SYNC_LAST_A] = q[SYNC_A2];
+      next[SYNC_HELD_A] = differs ? q[SYNC_HELD_A] ^ swapped : q[SYNC_A2];
+      next[SYNC_HELD_B] = differs ? q[SYNC_HELD_B] ^ swapped : q[SYNC_B2];
+      next[SYNC_LEVEL] = level();
+      foreach (next[k]) if (!forced[k]) q[k] = next[k];
+    endfunction
+
+    // a deposit lasts until the next edge, a force until it is released
+    function void deposit(sync_flop_t flop, bit value);
+      q[flop] = value;
+    endfunction
+
+    function void force_flop(sync_flop_t flop, bit value);
+      q[flop] = value;
+      forced[flop] = 1;
+    endfunction
+
+    function void release_flop(sync_flop_t flop);
+      forced[flop] = 0;
     endfunction
 
   endclass

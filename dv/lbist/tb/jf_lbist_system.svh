@@ -15,6 +15,10 @@ class jf_lbist_system;
   int unsigned fall_max = 8;
   int unsigned drop_after = 50;
 
+  // A test that pulses the acknowledge for one cycle turns off the check that test mode rises
+  // only while the CUT is lent, and checks the rise itself.
+  bit check_lent = 1;
+
   // events at the pins, as edges whose following cycle shows the new value
   longint req_rise = -1;
   longint req_fall = -1;
@@ -77,7 +81,7 @@ class jf_lbist_system;
     end
     // SETUP at edge E needs the acknowledge sampled high at E - 3
     sampled = {sampled[14:0], vif.test_ack === 1'b1};
-    if (vif.rst_n && vif.cut_test_mode && !last_test_mode && !(req && sampled[3]))
+    if (check_lent && vif.rst_n && vif.cut_test_mode && !last_test_mode && !(req && sampled[3]))
       tb_error("system: cut_test_mode_o rose while the CUT was not lent");
 
     // acknowledge

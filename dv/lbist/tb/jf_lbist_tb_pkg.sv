@@ -141,6 +141,25 @@ package jf_lbist_tb_pkg;
   event upset_reset_chain;
   event upset_clock_enable;
 
+  // flops of the acknowledge synchronizer, in the order of the top's deposit
+  typedef enum int {
+    SYNC_A1,
+    SYNC_A2,
+    SYNC_B1,
+    SYNC_B2,
+    SYNC_DIFFER,
+    SYNC_LAST_A,
+    SYNC_HELD_A,
+    SYNC_HELD_B,
+    SYNC_LEVEL,
+    SYNC_FLOPS
+  } sync_flop_t;
+
+  // one of them written with ack_sync_value until the next edge
+  event deposit_ack_sync;
+  sync_flop_t ack_sync_flop = SYNC_B1;
+  bit ack_sync_value = 0;
+
   // the flop that upset_config_parity inverts
   localparam int PARITY_SEED = 0;
   localparam int PARITY_IRQ_ENABLE = 1;

@@ -167,6 +167,18 @@ module jf_lbist_tb_top #(
     dut.u_ctrl.u_ack_sync.u_chain_a.stage2_q = ~tb_if.test_ack;
   end
   always @(upset_ack_copy) dut.u_ctrl.u_ack_sync.held_a_q = ~dut.u_ctrl.u_ack_sync.held_b_q;
+  always @(deposit_ack_sync)
+    case (ack_sync_flop)
+      SYNC_A1: dut.u_ctrl.u_ack_sync.u_chain_a.stage1_q = ack_sync_value;
+      SYNC_A2: dut.u_ctrl.u_ack_sync.u_chain_a.stage2_q = ack_sync_value;
+      SYNC_B1: dut.u_ctrl.u_ack_sync.u_chain_b.stage1_q = ack_sync_value;
+      SYNC_B2: dut.u_ctrl.u_ack_sync.u_chain_b.stage2_q = ack_sync_value;
+      SYNC_DIFFER: dut.u_ctrl.u_ack_sync.differ_q = ack_sync_value;
+      SYNC_LAST_A: dut.u_ctrl.u_ack_sync.last_a_q = ack_sync_value;
+      SYNC_HELD_A: dut.u_ctrl.u_ack_sync.held_a_q = ack_sync_value;
+      SYNC_HELD_B: dut.u_ctrl.u_ack_sync.held_b_q = ack_sync_value;
+      default: dut.u_ctrl.u_ack_sync.level_q = ack_sync_value;
+    endcase
   always @(upset_reset_chain) begin
     dut.u_reset_sync.u_chain_a.stage1_q = 1'b0;
     dut.u_reset_sync.u_chain_a.stage2_q = 1'b0;

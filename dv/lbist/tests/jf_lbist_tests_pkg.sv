@@ -239,6 +239,8 @@ package jf_lbist_tests_pkg;
     `include "jf_lbist_tests_collide.svh"
     `include "jf_lbist_tests_upset.svh"
     `include "jf_lbist_tests_cover.svh"
+    `include "jf_lbist_tests_late_chain.svh"
+    `include "jf_lbist_tests_stop.svh"
 
     task report_result();
       if (finished) return;
@@ -322,6 +324,10 @@ package jf_lbist_tests_pkg;
         "parity_apb_write": test_parity_apb_write();
         "clock_enable_upsets": test_clock_enable_upsets();
         "state_code_7": test_state_code_7();
+        "ack_late_chain": test_ack_late_chain();
+        "ack_sync_forces": test_ack_sync_forces();
+        "periodic_stop_busy": test_periodic_stop_busy();
+        "periodic_stop_abort": test_periodic_stop_abort();
         default: tb_error($sformatf("unknown test '%s'", name));
       endcase
     endtask
