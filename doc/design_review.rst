@@ -670,3 +670,95 @@ sequencer and the session control.
        ``IRQ_ENABLE`` has a parity bit, and the write flops carry two parity
        bits taken from the bus. Every error is ``CFG_PARITY``.
      - ``parity_lock_ctrl``, ``parity_irq_enable``, ``parity_apb_write``
+
+Late chain samples and stopping periodic sessions
+=================================================
+
+SYNC-3, LB-9 and LB-10 were found in the laid-out RTL and constraints of
+Jackfish-FCU 1.2, jf_lsc and jf_lbist 1.0. Their fixes were reviewed by one
+reviewer who had only the requirements and the changed plan, and SYNC-4,
+SYNC-5 and LB-11 are that reviewer's findings. SYNC-1's rule that a sample
+counts only when both chains show it is replaced by SYNC-3's.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - SYNC-3
+     - A pulse one period wide that chain B's first flop samples one edge
+       after chain A's shows as 1/0 and then 0/1. The filter counted only
+       samples on which both chains agreed, and any difference on two
+       consecutive cycles set FAULT_SYNC, so the occurrence was lost and the
+       pin fell. A one-period ``err_ack_i`` pulse was lost and set ACK_SYNC.
+       jf_lsc (``rb_req_i``, ``pair_isolate_i``) and jf_lbist
+       (``test_ack_i``) share the acknowledge synchronizer.
+     - high
+     - Chain A's previous sample is kept. A difference in the opposite
+       direction on the next cycle is a swap, on which the filter and the
+       held copies take the late chain's sample. While the chains differ
+       otherwise they repeat their last sample. Only the same difference on
+       two consecutive cycles is a chain fault.
+     - ``sync_line_pulse_lag``, ``sync_ack_pulse_lag``, jf_lsc's
+       ``sync_rb_pulse_late``, ``sync_isolate_pulse_late``,
+       ``sync_handshake_late`` and ``sync_chains_apart``, jf_lbist's
+       ``ack_late_chain`` and ``ack_sync_forces``, the ``jf_input`` and
+       ``jf_ack_sync`` proofs of ``make formal``
+   * - SYNC-4
+     - A pulse exactly one period wide whose two edges both fall in the
+       setup and hold window of both first flops can resolve as 1 on two
+       edges in one chain and 0 on both in the other. That is the same
+       difference twice, so the chain fault is set with no broken chain.
+     - high
+     - No rule on two chains can tell this pulse from a flop stuck for two
+       cycles. The specifications give the minimum pulse width, one period
+       plus the first flops' setup and hold window, and say that a shorter
+       pulse can be missed or set the chain fault.
+     - ``sync_line_upset`` and ``sync_err_ack_upset`` (a chain flop held
+       against the other for two cycles sets the fault)
+   * - SYNC-5
+     - Repeating the last sample while the chains differ lengthens a run by
+       one cycle when one chain drops one cycle early, and shortens it when
+       one chain rises one cycle late. With an upset of one chain flop at
+       the end of a glitch of ``L`` cycles, a filter of length ``L`` passes
+       it.
+     - low
+     - None in the design: two chains cannot tell an upset from a late
+       sample. The specification states the effect in its forcing rules and
+       the known issues list it.
+     - ``sync_line_upset`` (every chain flop forced for one cycle, checked
+       against the reference model)
+   * - LB-9
+     - With ``PERIOD`` no longer than a session, every cycle is busy, and a
+       ``CTRL`` write that cleared ``PERIODIC`` or a ``PERIOD`` write of 0
+       was a configuration write, refused while busy. Periodic sessions
+       could not be stopped except by reset.
+     - high
+     - A write that clears ``PERIODIC`` or writes ``PERIOD`` as 0 is
+       accepted in every state unless ``LOCK`` is set. No session reads
+       either register. Setting ``PERIODIC`` or a nonzero ``PERIOD`` while
+       busy is still refused.
+     - ``periodic_stop_busy``, ``periodic_stop_abort``
+   * - LB-10
+     - ``cut_test_mode_o``, ``cut_scan_en_o`` and ``cut_iso_o`` were false
+       paths, which also voided their output delays, so neither synthesis
+       nor layout checked these high-fanout nets, whose budget is two
+       cycles.
+     - medium
+     - A multicycle path of two cycles for setup with hold on the launch
+       edge, and the output delays kept. The synthesis report and the layout
+       check print and judge the slack to these ports.
+     - ``make synth-lbist``, ``make pnr-lbist``
+   * - LB-11
+     - A ``CTRL`` write let through while busy because it clears
+       ``PERIODIC`` could change another ``CTRL`` field that the running
+       session uses.
+     - medium
+     - None needed. The other bits of ``CTRL`` are ``START`` and ``ABORT``,
+       which are accepted in every state, and ``LOCK``. No session reads a
+       field of ``CTRL``.
+     - ``periodic_stop_busy``, ``periodic_stop_abort``

@@ -10,9 +10,9 @@ the mutants or reading, and limits of the checks, each with its reason.
 
    * - issue
      - reason
-   * - In ``make campaign`` and ``make campaign-long`` 32 reported runs had
-       an output differ from the golden run before the internal fault was
-       reported.
+   * - In ``make campaign`` and ``make campaign-long`` 30 and 31 reported
+       runs had an output differ from the golden run before the internal
+       fault was reported.
      - Not analysed run by run. A check reports on the edge after it sees
        an upset, so an output driven from the upset flop can differ first.
    * - ``make pnr`` at 32 lines, 8 pairs and log depth 32 has not completed
@@ -29,6 +29,39 @@ the mutants or reading, and limits of the checks, each with its reason.
        stuck raises the chain-disagreement internal fault, which is fatal,
        and the pin cannot be released while the fault stays live.
      - Two chains that keep disagreeing cannot be told from a broken chain.
+   * - While the chains of a line differ, the glitch filter repeats its last
+       sample. A one-cycle upset of one chain flop at the end of a run
+       therefore lengthens the run by one cycle, so a glitch of exactly ``L``
+       cycles can pass a filter of length ``L``, and one at the start of a
+       run shortens it by one. The same holds for the acknowledge
+       synchronizers of the three blocks.
+     - Two chains cannot tell an upset from a chain that samples one edge
+       late, which the filter must follow.
+   * - Two one-cycle upsets, one in each chain's first flop on consecutive
+       cycles (chain B, then chain A), look like a pulse that chain B
+       sampled one edge late. On a fault line they can make an occurrence,
+       and on an acknowledge an acknowledge pulse (in jf_lsc a rollback
+       request or an isolation, in jf_lbist an acknowledge edge), with no
+       chain fault.
+     - A double upset. A single upset is masked, delays an edge by one
+       cycle, masks a one-cycle pulse or is reported.
+   * - A pulse on a fault line or acknowledge narrower than one clock period
+       plus the first flops' setup and hold window can be missed, and when
+       one chain captures it on two edges and the other on none it sets the
+       chain fault, which is fatal in Jackfish-FCU.
+     - No two-chain rule can tell such a pulse from a chain flop stuck for
+       two cycles. The specifications give this minimum width.
+   * - jf_lsc's and jf_lbist's proofs feed both chains of the acknowledge
+       synchronizer from one input, so the late-chain rule is checked in
+       these blocks only by their tests and by the unit proof
+       ``jf_ack_sync_prove`` of ``make formal``.
+     - The block proofs were written before the rule and target other
+       properties.
+   * - In jf_lsc a one-cycle ``rb_req_i`` pulse in RUN freezes the pair,
+       which stays FROZEN with ``mismatch_o`` low and no event until a full
+       request, an isolation, a fatal cause or a reset.
+     - As specified. Jackfish-FCU raises ``rb_req_o`` for a whole four-phase
+       handshake, never for one cycle.
    * - The chains of an ignored line are not checked until the line is
        unmasked.
      - An ignored line has no effect at all, by the specification.
@@ -178,7 +211,8 @@ the mutants or reading, and limits of the checks, each with its reason.
      - As specified. Isolation has not risen in that cycle.
    * - jf_lbist's proofs cut the register file at its outputs, so its
        refusal rules, lock, parity and APB slave are not proved, and the
-       configuration is assumed held during a session. The session-end
+       configuration is assumed held during a session, apart from
+       ``PERIODIC`` falling and ``PERIOD`` going to 0. The session-end
        bound is proved bounded (depth 72) within small limits and with the
        acknowledge falling within 2 cycles. A CUT pulse is taken as the gate
        enable of the cycle before, without the latch. No upset is modelled,
@@ -209,8 +243,6 @@ the mutants or reading, and limits of the checks, each with its reason.
    * - jf_lbist's ``FAIL_COUNT`` saturation is not driven by any test, because
        it needs 65,535 failing sessions. Sessions at the min build with fewer
        than 25 unload pulses never reach the MISR's top bit, so only the longer
-       tests exercise its feedback. The system model changes ``test_ack_i``
-       only at falling edges of ``clk``, so an acknowledge seen one cycle late
-       by the synchronizer is not modelled.
-     - The first needs too long a run for CI. The other two are limits of
-       the tests as written.
+       tests exercise its feedback.
+     - The first needs too long a run for CI. The second is a limit of the
+       tests as written.

@@ -151,9 +151,10 @@ watches.
      - masked when it lasts one cycle, otherwise reported as FAULT_SYNC
        unless the fault is ignored
    * - ``jf_input``
-     - chain disagreement flags, one per fault
+     - chain disagreement flags and chain A's previous samples, one each per
+       fault
      - none
-     - masked
+     - masked while the chains agree
    * - ``jf_input``
      - filter counter, filtered level, gated level, occurrence, status
      - parity per fault
@@ -245,9 +246,10 @@ watches.
      - copies compared
      - reported as ACK_SYNC
    * - ``jf_ack_sync``
-     - chain disagreement flags and the held level
+     - chain disagreement flags, chain A's previous samples and the held
+       level
      - none
-     - masked
+     - masked while the chains and the held copies agree
    * - ``jf_reset_sync``
      - two chains of two flops
      - chains compared
@@ -257,34 +259,44 @@ watches.
      - none
      - masked
 
-A fault line passes through two synchronizer chains, and a sample counts
-toward the glitch filter only in a cycle in which both chains show it. An
-upset in one chain therefore never moves the filtered level, whatever the
-filter length. It only restarts the qualifying run, which delays a real edge
-by the length of the upset at most. A disagreement flag per line remembers
-the previous cycle, and two consecutive cycles of disagreement on a line that
-is not ignored set the FAULT_SYNC detector. The chains cost no register level,
-so the fast path keeps its six cycles. An upset in a disagreement flag either
-does nothing or moves a detection by one cycle.
+A fault line passes through two synchronizer chains. While they agree, the
+glitch filter takes their common value. A chain that samples an edge one
+cycle late makes them differ for one cycle, or for two cycles in opposite
+directions when the input moves again on the next edge, and the filter then
+follows the late chain. In a cycle in which the chains differ it repeats its
+last sample, which is the filtered level, inverted while the counter runs, so
+no flop holds it. When both chains have moved in opposite directions it takes
+the other value. A flag per line remembers whether the chains differed in the
+previous cycle and a second one holds chain A's previous sample. The same
+difference on two consecutive cycles, on a line that is not ignored, sets the
+FAULT_SYNC detector. A one-cycle upset in one chain can therefore delay an edge
+by one cycle or mask a one-cycle pulse, a longer one is reported, and neither
+moves the filtered level to a value that the other chain did not show. The
+chains and the sample select cost no register level, so the fast path keeps
+its six cycles. An upset in either flag does nothing while the chains agree.
 
-The acknowledges use the same two chains, followed by two held copies that
-move only when the chains agree. The level seen by the units moves only when
-both copies agree, and holds its previous value while they differ. An upset in
-a chain or a copy can therefore delay an acknowledge edge but never make one.
-Two consecutive cycles of chain disagreement, or any difference between the
-copies, set the ACK_SYNC detector. The held level flop is read only while the
-copies differ, which is itself reported. The two chains of every input are
-separate instances with ``keep_hierarchy``, so synthesis cannot merge them,
-and ``make synth`` checks that each chain of every line, every acknowledge and
-the reset keeps two flops per bit.
+The acknowledges use the same two chains, flags and rule in ``jf_ack_sync``,
+followed by two held copies. While the chains agree each copy loads its own
+chain. While they differ both hold, or both invert when both chains have moved
+in opposite directions, so the copies follow the late chain as the filter
+does. The level seen by the units moves only when both copies agree, and holds
+its previous value while they differ. An upset in a chain or a copy can
+therefore delay an acknowledge edge by one cycle or mask a one-cycle
+acknowledge, but never make one. The same difference on two consecutive
+cycles, or any difference between the copies, sets the ACK_SYNC detector. The
+held level flop is read only while the copies differ, which is itself
+reported. ``jf_lsc`` and ``jf_lbist`` use the same unit. The two chains of
+every input are separate instances with ``keep_hierarchy``, so synthesis
+cannot merge them, and ``make synth`` checks that each chain of every line,
+every acknowledge and the reset keeps two flops per bit.
 
 The reset is released through two chains as well, both cleared by ``rst_n``
 and each loading 1. The internal active-low reset is the OR of the two chain
 outputs, so it is asserted only while both chains hold 0, and ``rst_n`` still
 asserts it at once because it clears both. An upset pulls at most one chain
 low after release, which resets nothing and leaves no glitch on the internal
-reset. The chains are compared like those of a fault line, and two consecutive
-cycles apart set RST_SYNC. The disagreement flag sits in ``jf_reset_sync`` and
+reset. The chains are compared, and two consecutive cycles apart set
+RST_SYNC. The disagreement flag sits in ``jf_reset_sync`` and
 is cleared by ``rst_n`` itself. The RST_SYNC detector flop sits in ``jf_fcu``
 and is reset by the internal reset, so it is cleared by every real reset and
 by nothing else.
@@ -694,10 +706,16 @@ the AND of the two, so an upset of either counts and captures nothing.
 ``rb_req_i`` (bit 0) and ``pair_isolate_i`` (bit 1) pass through one
 ``jf_ack_sync`` of width 2, as the acknowledges of Jackfish-FCU do. Each line
 passes two chains of two flops, which are separate ``jf_sync`` instances with
-``keep_hierarchy``, then two held copies that move only when the chains agree.
-A level flop is used while the copies differ. A level is seen three edges after
-the first flops sample it. Chains apart on two consecutive cycles, or copies
-apart, set the ``SYNC_ERROR`` event, which is not a fatal cause.
+``keep_hierarchy``, then two held copies. A copy loads its own chain while the
+chains agree and holds while they differ. A flag remembers whether the chains
+differed in the cycle before, and a flop keeps chain A's previous sample. A
+difference opposite to the one of the cycle before is a chain one edge late
+catching up while the other moves again. Both copies then invert, which gives
+them the late chain's sample, so a pulse that one chain samples an edge late
+is seen once, one cycle late, instead of being lost. A level flop is used
+while the copies differ. A level is seen three edges after the first flops
+sample it. The same difference on two consecutive cycles, or copies apart,
+set the ``SYNC_ERROR`` event, which is not a fatal cause.
 
 Register file
 -------------
@@ -951,8 +969,9 @@ synthesis merges a flop with an identical copy even when it carries ``keep``.
      - checked, copies compared
      - ``SYNC_ERROR``, and the level holds while the copies differ
    * - ``jf_ack_sync``
-     - chain disagreement flags and the held level
-     - 4, 4, 4
+     - chain disagreement flags, chain A's previous samples and the held
+       level
+     - 6, 6, 6
      - masked
      - masked
    * - ``jf_reset_sync``
@@ -1216,12 +1235,15 @@ Register file and clock gate
 judged in the cycle before its setup edge and takes effect one edge after it,
 and a read has one wait state. Configuration writes are refused while the
 control's busy term is high, which includes the cycle in which a start is
-accepted. Every configuration word and ``IRQ_ENABLE`` carries an even parity
-bit written with it, and the registered result of the check goes to the
-control as an internal fault. The parity of ``CTRL`` is instead updated by the
-bits a write changes, because ``LOCK`` is only ever set and a recomputed
-parity would hide an earlier upset of it. The write flops are covered by two
-parity bits: one over the word select and data, taken from ``paddr`` and
+accepted. A write that clears ``PERIODIC`` or writes 0 to ``PERIOD`` is
+judged against the lock alone, because only the period timer reads these
+words and periodic sessions must stay stoppable. Every configuration word and
+``IRQ_ENABLE`` carries an even parity bit written with it, and the registered
+result of the check goes to the control as an internal fault. The parity of
+``CTRL`` is instead updated by the bits a write changes, because ``LOCK`` is
+only ever set and a recomputed parity would hide an earlier upset of it. The
+write flops are covered by two parity bits: one over the word select and
+data, taken from ``paddr`` and
 ``pwdata`` at the setup edge, and one over the write enable and the
 ``START`` and ``ABORT`` pulses. Both are checked every cycle in the same
 registered check.
@@ -1247,7 +1269,7 @@ load's pulse count (up to 12 bits). Each voted register adds one majority
 gate in front of the next-state logic that reads it. The parity of the APB
 write flops is a 37-input XOR tree behind ``pwdata``, ``paddr`` and the
 write decode. At the default build ``make synth-lbist`` reports a worst
-setup slack of 379.1 ps at the slow corner and a worst hold slack of 23.8 ps
+setup slack of 322.9 ps at the slow corner and a worst hold slack of 24.5 ps
 at the fast corner with an ideal clock, so no path needed a change and none
 costs a cycle. Its report also checks that every copy survives as its own
 flops and that every voter bit is one majority cell, which is a
@@ -1289,7 +1311,10 @@ gate's latch takes it while ``clk`` is low.
    * - ``jf_lbist_ctrl``
      - ``jf_ack_sync`` of ``test_ack_i``
      - checked, two chains and held copies
-     - ``ACK_SYNC`` when they differ, an edge is only ever late
+     - ``ACK_SYNC`` when the chains show the same difference on two
+       consecutive cycles or the copies differ, an edge is only ever late.
+       The disagreement flag, chain A's previous sample and the level flop
+       are masked.
    * - ``jf_lbist``
      - reset synchronizer
      - checked, two chains
