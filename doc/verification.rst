@@ -93,7 +93,10 @@ edge sees the forced value, but the flop holds its own loaded value for the
 first half of each forced cycle. ``sync_line_upset`` covers every severity
 at filter 0 and 15 with the line low and ``sync_line_upset_high`` with it
 high. ``sync_edge_skew`` delays one chain by a cycle on the edge where the
-input changes. The upset tests hold the rollback and reset handshakes in REQ
+input changes. A flop forced to one value never makes the chains swap, so in
+these tests the filter and the held copies repeat their last sample while the
+chains differ, and the detector is set from the second cycle of the same
+difference. The upset tests hold the rollback and reset handshakes in REQ
 and DROP, not in the states that wait for the acknowledge to fall first.
 
 The ``upset_*`` tests drive the upsets whose outcome depends on traffic at
@@ -249,6 +252,22 @@ tests use ``$urandom`` on fixed seeds.
        ``upset_first_fault_ts``
      - transfer, read and command flops upset inside transfers and between
        the key writes, and the first-fault valid bit around a capture
+   * - ``sync_line_pulse_lag``
+     - one-cycle pulses on faults 0 and ``NUM_FAULTS`` - 1, recoverable and
+       fatal at filter 0, and 3-cycle pulses at filter 2, with the chains
+       agreeing and with chain A or chain B one edge late on every pulse
+       edge. Each pulse is one occurrence with its status bit, log entry,
+       rollback request or pin fall, one cycle later when a chain is late,
+       and sets no FAULT_SYNC. ``last_a_q`` forced alone changes nothing,
+       and forced low in the cycle of a swap it loses the pulse and sets
+       FAULT_SYNC
+   * - ``sync_ack_pulse_lag``
+     - one-cycle acknowledges with the chains agreeing and with either chain
+       one edge late. On ``err_ack_i`` with a release pending after the
+       minimum time the pulse releases the pin, and on ``rst_ack_i`` in REQ
+       and ``rb_ack_i[0]`` in RB_REQ it completes the handshake, one cycle
+       later when a chain is late and without ACK_SYNC. ``last_a_q`` is
+       forced as for the fault lines
    * - ``rst_chain_upset``, ``rst_short_pulse``, ``rst_release_skew``
      - reset chain flops forced low after release, a one-cycle and a
        sub-cycle ``rst_n`` pulse, chains released one and two cycles apart
@@ -372,7 +391,20 @@ in which it can assert again in any later step.
    * - ``jf_input_prove``
      - An enabled occurrence or held level-mode fault sets status, status
        stays set until cleared and has a cause, and an occurrence is a rising
-       edge of the gated level.
+       edge of the gated level. With chain B free, the filter holds the last
+       sample it took, repeats it while the chains differ and takes the other
+       value when both chains have moved in opposite directions, and it
+       follows a chain that shows the other chain's previous sample in every
+       cycle. FAULT_SYNC is set exactly when a fault that is not ignored
+       shows the same difference on two consecutive cycles, and never by a
+       chain one cycle late.
+     - unbounded, depth 8
+     - first step
+   * - ``jf_ack_sync_prove``
+     - With chain B free, the held copies of a 2-bit ``jf_ack_sync`` never
+       part, the level follows the late chain by the same rule as the
+       filter, and the error is raised exactly by the same difference on two
+       consecutive cycles, never by a chain one cycle late.
      - unbounded, depth 8
      - first step
    * - ``jf_policy_prove``
@@ -396,19 +428,28 @@ testbench, where they run at the shipped sizes with the timers unrestricted.
 Left out are the invariants that only make the proofs inductive and the
 absence of parity errors, which the unit checkers assert. The ``jf_core``
 checker takes ``err_ack_s`` as its input and applies the reset rule for the
-previous acknowledge level itself. The log checker follows every occurrence
-by per-slot counts, matches every write to the occurrence presented at its
-timestamp and checks that writes come in strict order, which together give
-the exactly-once result of the queue proof. Bounds that the proofs take
-against held configuration are checked against the value at the previous
-edge. These checkers assume no
-upset either, so each stops at the first internal fault that its unit
-detects (a parity error, a split vote, or a copy difference other than the
-self-test flip) and stays off until reset, and says so in the test log. Each
-checker was seen to fail on a one-line fault put into its unit in a copy of
-the design (a late alarm expiry, a late handshake timeout, a skipped queued
-occurrence, an occurrence on every cycle of a high level, an interrupt
-escalated to fatal).
+previous acknowledge level itself. The log checker follows every occurrence by
+per-slot counts, matches every write to the occurrence presented at its
+timestamp and checks that writes come in strict order, which together give the
+exactly-once result of the queue proof. Bounds that the proofs take against
+held configuration are checked against the value at the previous edge. These
+checkers assume no upset either, so each stops at the first internal fault
+that its unit detects (a parity error, a split vote, or a copy difference
+other than the self-test flip) and stays off until reset, and says so in the
+test log. Each checker was seen to fail on a one-line fault put into its unit
+in a copy of the design (a late alarm expiry, a late handshake timeout, a
+skipped queued occurrence, an occurrence on every cycle of a high level, an
+interrupt escalated to fatal).
+
+The chain properties of ``jf_input_prove`` and ``jf_ack_sync_prove`` are
+asserted by the input checker and by ``dv/checkers/jf_ack_sync_checker.sv``,
+bound to ``jf_fcu``, which reads the acknowledge chains, held copies and
+ACK_SYNC detector. Both take chain A's previous sample from the chain itself,
+so a test that forces ``last_a_q`` while the chains differ turns them off
+until the edge that judges that cycle has passed. Both were seen to fail on a
+copy of the design in which a sample counted only while the chains agreed, the
+input checker in ``sync_line_pulse_lag`` and ``sync_line_upset`` and the
+acknowledge checker in ``sync_ack_pulse_lag``.
 
 Fault-injection campaign
 ========================
@@ -577,8 +618,8 @@ coverage is below 99%.
 Results
 -------
 
-Both runs of this release used the same 2,000 sites and upset cycles on
-16,080 mapped flops, which hold 16,082 RTL register bits. Two bits are
+Both runs used the same 2,000 sites and upset cycles on 16,346 mapped
+flops, which hold 16,348 RTL register bits. Two bits are
 removed by synthesis, and no flop holds more than one bit, so both reset
 synchronizer chains and both copies of the log control words and of the APB
 transfer state are sites of their own.
@@ -594,24 +635,25 @@ transfer state are sites of their own.
      - detection coverage
      - undetected unsafe
    * - ``make campaign``, scale one period
-     - 390
-     - 1,610
+     - 427
+     - 1,573
      - 0
      - 0
      - 100.00%
      - 0.00%
    * - ``make campaign-long``, scale four periods
-     - 349
-     - 1,651
+     - 387
+     - 1,613
      - 0
      - 0
      - 100.00%
      - 0.00%
 
-No run missed. In each, 32 reported runs showed a different output before
-``INTFAULT`` was set. Two runs hit the reset synchronizer. The upset of its
-disagreement flop was masked, and the upset of the second flop of chain A
-was reported as RST_SYNC. A first synthesis of this release merged each second
+No run missed. In the two runs, 30 and 31 reported runs showed a different
+output before ``INTFAULT`` was set. One upset in each run hit the reset
+synchronizer, the second flop of chain A, and was reported as RST_SYNC. The
+36 upsets of ``u_input.last_a_q`` and the 4 of ``u_ack_sync.last_a_q`` were
+masked, because the chains agreed in their cycles. A first synthesis of this release merged each second
 copy of the log control words and of the transfer state into its first copy
 (33 flops holding two bits). The copies were then placed in kept instances,
 and the figures above are from that design.
@@ -842,16 +884,15 @@ at WC and +57.6 ps hold at BC) were not the worst paths. Rerun on the same
 routed design, the corrected check gave +539.1 ps setup at WC and +29.9 ps
 hold at BC.
 
-Release 1.2's min build (16 lines, 1 pair, log depth 8) was laid out from the
-same configuration and constraints, alone on an 8-core machine, in about 30
-minutes. The check passes with every net routed, 0 router violations,
-+314.7 ps worst setup slack at WC (+1,095.4 ps at BC) and +27.1 ps worst hold
-slack at BC (+63.4 ps at WC). The layout holds 26,649 cells without fill,
-3,370 um2 at 42% utilization. On its synthesized netlist ``make gl-test``
-measured 6 cycles at each of the four measurements of ``fatal_latency_l0``,
-and ``make gl-reset`` found every control output known. An earlier attempt on
-the two-chain reset synchronizer alone was killed when the machine ran out of
-memory in detailed routing, at 7.8 GB, while test builds ran beside it.
+The min build (16 lines, 1 pair, log depth 8) was laid out from the same
+configuration and constraints on an 8-core machine in 52 minutes, while
+simulations and the synthesis of jf_lsc ran beside it. The check passes with
+every net routed, 0 router violations, +226.5 ps worst setup slack at WC
+(+1,103.4 ps at BC) and +28.8 ps worst hold slack at BC (+67.1 ps at WC).
+The layout holds 27,136 cells without fill, 3,422 um2 at 42% utilization. On
+its synthesized netlist ``make gl-test`` measured 6 cycles at each of the four
+measurements of ``fatal_latency_l0``, and ``make gl-reset`` found every
+control output known.
 
 Continuous integration
 ======================
@@ -907,14 +948,14 @@ Measured results
      - ``make coverage``
    * - RTL branch coverage
      - at least 90%
-     - 100.0% (204 of 204 points)
+     - 100.0% (206 of 206 points)
      - ``make coverage``
    * - test plan cover points
      - every one hit
      - 42 of 42
      - ``make coverage``
 
-The coverage figures come from all 181 counted runs, the top-level runs on
+The coverage figures come from all 185 counted runs, the top-level runs on
 the min and default builds and the five runs of the log and rollback unit
 testbenches.
 
@@ -1132,6 +1173,28 @@ Tests
        ``RESET_SYNC`` from two edges apart, and ``rst_n`` pulses of one
        cycle and of a fifth of a cycle in mid-traffic, each resetting the
        block
+   * - ``sync_rb_pulse_late``
+     - a one-cycle pulse on ``rb_req_i`` in RUN under random traffic, once
+       with both chains of ``u_ctrl.u_fcu_sync`` together and once with
+       chain b's first flop deposited one edge behind chain a's. The pulse is
+       seen for one edge, on ``e0 + 3`` or ``e0 + 4``, and the pair stays
+       FROZEN without ``mismatch_o``, ``SYNC_ERROR`` or ``fatal_o`` until a
+       full request rolls it back and the program ends as on the interpreter
+   * - ``sync_isolate_pulse_late``
+     - the same two pulses on ``pair_isolate_i``, which isolate the pair on
+       ``e0 + 3`` or ``e0 + 4`` for good, with the ``ISOLATED`` event and no
+       ``SYNC_ERROR`` or ``fatal_o``
+   * - ``sync_handshake_late``
+     - four rollback handshakes under random traffic whose rise and fall
+       each reach chain b one edge late. FROZEN follows on ``e0 + 4``,
+       ``rb_ack_o`` rises ``D + SW + 4`` edges later and RUN returns on
+       ``f0 + 4``, with no ``SYNC_ERROR``
+   * - ``sync_chains_apart``
+     - each chain flop of both synchronizer bits held against the other
+       chain for 1, 2 and 5 cycles and each held copy for one, with the
+       port low in RUN and ``rb_req_i`` high in ACKED. Two cycles or more
+       set ``SYNC_ERROR`` and ``irq_o`` on the specification's edge, one
+       cycle sets nothing, and no state changes
    * - ``isolate_states``
      - isolation from every state, and ``rb_req_i`` ignored in STOPPED and
        ISOLATED
@@ -1288,29 +1351,24 @@ on the direct paths from the core inputs to their flops.
      - ``make pnr-lsc``
    * - worst setup slack, WC
      - +90.4 ps (ideal clock)
-     - +35.3 ps
+     - +32.1 ps
    * - worst hold slack, BC
      - +15.0 ps (ideal clock)
-     - +7.5 ps (+2.4 ps at WC)
+     - +8.9 ps (+4.8 ps at WC)
    * - cells
-     - 24,566, with 4,722 flops
-     - 29,162 without fill, with 1,745 repair buffers
+     - 24,600, with 4,724 flops
+     - 29,131 without fill, with 1,671 repair buffers
    * - area
-     - 3,697 um2
-     - 4,019 um2, 44% utilization
+     - 3,700 um2
+     - 4,021 um2, 44% utilization
    * - routing
      -
      - every net routed, 0 router violations
 
-Both ran on the RTL of this release, with every flop group in a class. The
-layout took 29 minutes on 8 threads, with detailed routing at 10.1 GB peak,
-alone on the machine. An earlier layout of the same session, on the RTL
-before the last flop groups were checked, routed every net with no
-violation but missed setup at WC by 9.4 ps, from the store queue's read
-pointer through the read multiplexer and a parity tree into the port
-register's parity flop. The port parity is now carried from the entry that
-loads the register instead of being computed from the multiplexed data,
-which took that tree off the path.
+Both ran on the final RTL, with the late-chain rule in the synchronizer of
+``rb_req_i`` and ``pair_isolate_i``. The layout took 46 minutes on 8 threads,
+with detailed routing at 10.4 GB peak, while the test suites and the upset
+campaigns ran beside it.
 
 Upset campaign of jf_lsc
 ------------------------
@@ -1455,14 +1513,14 @@ Results
      - runs
      - share
    * - masked
-     - 436
-     - 21.80%
+     - 441
+     - 22.05%
    * - reported, recovered
-     - 1,018
-     - 50.90%
+     - 1,014
+     - 50.70%
    * - reported, failed
-     - 546
-     - 27.30%
+     - 545
+     - 27.25%
    * - missed, safe
      - 0
      - 0%
@@ -1471,8 +1529,8 @@ Results
      - 0%
 
 The fault-free run executes from edge 18 to edge 1,939 with 239 writes, 147
-normal reads and 61 device reads at the system port. The 4,722 sites weigh
-1,766.7 um2, and 682 of the upsets (34%) hit the safe-state words. No masked
+normal reads and 61 device reads at the system port. The 4,724 sites weigh
+1,767.5 um2, and 681 of the upsets (34%) hit the safe-state words. No masked
 run moved an access in time, and no run ended isolated.
 
 .. list-table::
@@ -1493,7 +1551,7 @@ run moved an access in time, and no run ended isolated.
 
 No run let a write or device read that the fault-free run did not make reach
 the system before ``fatal_o`` rose, and no reported run had such an access
-before its report. The 15 upsets of the system port register all ended in
+before its report. The 14 upsets of the system port register all ended in
 FAILED, with the register's request held from the system by its parity
 check.
 
@@ -1728,6 +1786,37 @@ Tests
        in which the system takes the acknowledge back after a random number
        of granted cycles (ABORTED when that is seen in SETUP, TEST or
        COMPARE, PASS otherwise)
+   * - ``ack_late_chain``
+     - a one-cycle acknowledge in REQUEST (SETUP, then an abort in its first
+       cycle), a one-cycle drop in TEST (abort) and a whole session, each
+       with both chains agreeing and with chain B's first flop
+       (``u_ctrl.u_ack_sync.u_chain_b.stage1_q``) forced one edge behind
+       chain A across each acknowledge edge. The edges come from a
+       cycle model of the synchronizer's equations, fed the same forces, and
+       a late chain must delay the edge by one cycle and raise no
+       ``ACK_SYNC``
+   * - ``ack_sync_forces``
+     - 300 trials in IDLE of random acknowledge edges and one-cycle pulses,
+       each with one synchronizer flop (of either chain, ``differ_q``,
+       ``last_a_q``, a held copy or ``level_q``) written with random values
+       for one to three cycles. ``error_o`` must rise exactly where the
+       synchronizer model raises ``ACK_SYNC``, and nowhere else
+   * - ``periodic_stop_busy``
+     - ``PERIOD`` 50 with 49-cycle sessions, so every cycle is busy, and a
+       ``CTRL`` write of 0 at REQUEST + 0, 1, 24, 48, 49 and four random
+       points of the third session. Each is taken, at most the expiry on the
+       next edge starts one more session, every session runs to PASS at the
+       model's edges, and writes that set ``PERIODIC`` or a nonzero
+       ``PERIOD`` while busy are refused
+   * - ``periodic_stop_abort``
+     - ``PERIOD`` 1, and twelve rounds of ``CTRL.ABORT`` (alone, which also
+       clears ``PERIODIC``, or with ``PERIODIC`` kept) in each state of the
+       second session and at three random edges, then ``CTRL`` 0 and
+       ``PERIOD`` 0. The
+       model gives each session's edges and outcome, the refused expiries
+       (``MISSED_COUNT``, ``timeout_o``) and the last start. Under ``LOCK``
+       the same stop writes, and an ABORT that clears ``PERIODIC``, are
+       refused and the sessions go on
 
 A detection test programs the model's fault-free signature, runs the session
 with the fault in the CUT and expects FAIL exactly when the model's faulty
@@ -1763,7 +1852,7 @@ Results
      - result
      - measured by
    * - top-level tests
-     - 127 of 127 pass (43 tests at min, 42 at default and max)
+     - 139 of 139 pass (47 tests at min, 46 at default and max)
      - ``make test``
    * - end-to-end tests
      - 4 of 4 pass
@@ -1968,10 +2057,17 @@ ICGx1 cell. The checks fail unless exactly one gate cell drives
 every voter bit is one majority cell. ``cut_clk_o`` is a generated clock on
 the gate cell's output. The scan-out path is a two-cycle path, the scan-in
 path keeps one cycle with its hold moved one edge earlier, and test mode,
-scan enable and isolation are false paths, each with its reason in the SDC.
+scan enable and isolation are two-cycle paths with their hold on the
+launching edge, each with its reason in the SDC. Both checks print the worst
+setup and hold slack to these three ports and fail when it is negative or
+no path reaches them.
 ``cut_clk_o`` is also timed as data from ``clk`` in a group of its own, with
 a delay limit of 250 ps that the SDC sets. On the final RTL, synthesis gave
-+379.1 ps setup slack at WC and +23.8 ps hold slack at BC with an ideal
-clock, and the layout routed every net with no router violation, +129.9 ps
-setup slack at WC (+358.8 ps on the logic alone) and +32.8 ps hold slack at
-BC.
++322.9 ps setup slack at WC and +24.5 ps hold slack at BC with an ideal
+clock, and +1,967.6 ps setup and +59.3 ps hold slack to the three CUT
+controls. The layout routed every net with no router violation, +128.5 ps
+setup slack at WC (+183.1 ps on the logic alone, the rest is the
+``cut_clk_o`` group) and +31.3 ps hold slack at BC (+15.6 ps at WC). To the
+CUT controls it gave +1,787.9 ps setup slack at WC and +76.1 ps hold slack at
+BC (+239.7 ps at WC). It holds 5,302 cells without fill, 655 um2 at 45%
+utilization.

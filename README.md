@@ -66,9 +66,10 @@ Jackfish-FCU:
 - 16 to 512 fault lines (a multiple of 16), 1 to 8 lockstep pairs, log depth
   8 to 64. The default build is 256 lines, 8 pairs and 32 entries.
 - Per fault: two synchronizer chains, a glitch filter of 0 to 15 cycles on
-  both edges that counts a sample only when both chains show it, level or
-  pulse capture, sticky write-1-to-clear status, software injection ahead of
-  the synchronizers for start-up self-test.
+  both edges that follows the later chain when one samples an edge a cycle
+  late, level or pulse capture, sticky write-1-to-clear status, software
+  injection ahead of the synchronizers for start-up self-test. Only the same
+  chain difference on two consecutive cycles is reported as a fault.
 - Four severities (ignore, interrupt, recoverable, fatal), a target pair and
   one of four leaky-bucket escalation profiles per fault.
 - Alarm timer with a pending flag, so no interrupt goes unguarded, and a
@@ -78,10 +79,11 @@ Jackfish-FCU:
 - Error-out pin in static or toggling mode, minimum assertion time, release
   only after a software request, a fresh monitor acknowledge and no fatal
   condition.
-- Every acknowledge through two synchronizer chains and two held copies, so
-  an upset is never read as an acknowledge. The reset is released through
-  two chains as well and held only while both hold it, so an upset of one
-  chain resets nothing and is reported.
+- Every acknowledge through two synchronizer chains and two held copies that
+  follow the later chain, so an upset is never read as an acknowledge and a
+  one-cycle acknowledge seen a cycle late by one chain is kept. The reset is
+  released through two chains as well and held only while both hold it, so an
+  upset of one chain resets nothing and is reported.
 - Duplicated reaction and error-out state compared every cycle, parity on
   configuration, per-fault state, escalation timers, pair state, the log
   queue and store, a second copy of the log's and the APB port's control
@@ -126,7 +128,8 @@ jf_lbist:
   falling, and a hand-back that resets the CUT with its clock running and
   drops isolation before the reset. A reset of jf_lbist runs the same
   hand-back.
-- Periodic sessions from a free-running timer, with refused starts counted.
+- Periodic sessions from a free-running timer, with refused starts counted,
+  stopped by a write in any state unless the configuration is locked.
 - Held fault levels `fail_o`, `timeout_o` and `error_o` for Jackfish-FCU, and
   internal faults from configuration parity, state parity and the
   acknowledge and reset synchronizers.
@@ -167,7 +170,7 @@ eqy with bitwuzla, a C compiler and Python 3. The CI wall time is recorded in
 | `make elab` | Yosys elaboration of the three blocks, no latch (but the clock gate's in jf_lbist), loop, undriven or multiply driven net |
 | `make test` | top-level tests of the three blocks on three builds each, jf_lsc and jf_lbist with Jackfish-FCU end to end, the log, rollback, jf_lsc bus and jf_lbist data unit testbenches, the register header checks and the phase table check |
 | `make coverage` | line, branch and cover point coverage of each of the three blocks in the runs of `make test` (`make coverage-lbist` runs jf_lbist's alone) |
-| `make formal` | SymbiYosys proofs of Jackfish-FCU's core, rollback, log, input and policy units, of jf_lsc's bus unit, recovery control and safe state, and of jf_lbist's CUT timing, MISR step, CUT window and session bound, at small sizes (`make formal-lbist` runs jf_lbist's alone) |
+| `make formal` | SymbiYosys proofs of Jackfish-FCU's core, rollback, log, input, acknowledge synchronizer and policy units, of jf_lsc's bus unit, recovery control and safe state, and of jf_lbist's CUT timing, MISR step, CUT window and session bound, at small sizes (`make formal-lbist` runs jf_lbist's alone) |
 | `make mutants` | the deliberate one-line bugs of each block (`dv/mutants/mutants.tsv`, `dv/mutants/lsc_mutants.tsv`, `dv/mutants/lbist_mutants.tsv`), each against its test or eqy proof |
 | `make synth` | `synth-fcu`, `synth-lsc` and `synth-lbist`: ASAP7 synthesis of each block's default build, area per unit, worst paths and the checks that kept copies, voters and jf_lbist's clock gate cell survive (outside CI) |
 | `make pnr` | `pnr-fcu`, layout of Jackfish-FCU at 32 lines, 8 pairs and log depth 32, or at the min build with `PARAMS_pnr="NUM_FAULTS=16 NUM_PAIRS=1 LOG_DEPTH=8"`, and `pnr-lsc` and `pnr-lbist`, layout of jf_lsc's and jf_lbist's default builds, each from its own configuration and SDC (outside CI) |
@@ -192,14 +195,14 @@ Jackfish-FCU:
 | alarm timeout deviation | 0 | 0 at 1 and 0xFFFFFF cycles | `make test`, `timers_min`, `timers_max` |
 | toggle period deviation | 0 | 0 at 2 and 0xFFFFFE cycles, and with settings written around the release | `make test`, `timers_min`, `timers_max`, `err_cfg_write_release` |
 | occurrences logged or counted as overflow | all | all, audited in every test | `make test` |
-| upsets masked or reported | 99% of 2,000 | 100.00%: 390 masked, 1,610 reported, no miss, upset durations Weibull with shape 0.8 and a scale of one clock period | `make campaign` |
-| upsets masked or reported, durations four times longer | | 100.00%: 349 masked, 1,651 reported, no miss, scale of four clock periods, as a sensitivity figure | `make campaign-long` |
-| line and branch coverage of Jackfish-FCU's `rtl/` | 90% each | 100.0% of lines (141 of 141), 100.0% of branches (204 of 204, 1 point excluded), 42 of 42 cover points | `make coverage` |
+| upsets masked or reported | 99% of 2,000 | 100.00%: 427 masked, 1,573 reported, no miss, upset durations Weibull with shape 0.8 and a scale of one clock period | `make campaign` |
+| upsets masked or reported, durations four times longer | | 100.00%: 387 masked, 1,613 reported, no miss, scale of four clock periods, as a sensitivity figure | `make campaign-long` |
+| line and branch coverage of Jackfish-FCU's `rtl/` | 90% each | 100.0% of lines (141 of 141), 100.0% of branches (206 of 206, 1 point excluded), 42 of 42 cover points | `make coverage` |
 | mutants killed or proved equivalent | 30 | 30 of 30: 25 killed by their tests, 4 proved equivalent with eqy, 1 waived with its reason | `make mutants` |
-| proofs | | 23 of 23 of Jackfish-FCU's tasks pass, with any single upset of a log control word proved to leave the log unchanged | `make formal` |
-| clock, default build, slow corner | 480 MHz | worst setup slack +178.5 ps at WC and hold slack +30.8 ps at BC, ideal clock, before placement, with both chains of every line, acknowledge and the reset and every control copy kept | `make synth-fcu` |
-| size, default build | | 140,955 cells, 16,078 flops, 18,426 um2 (synthesized with `-noabc`) | `make synth-fcu` |
-| layout, min build (16 lines, 1 pair, log 8) | every net routed, no DRC, no negative slack at WC and BC | every net routed, 0 router DRC violations, worst setup slack +314.7 ps at WC, worst hold slack +27.1 ps at BC (and +63.4 ps at WC), 26,649 cells (without fill), 3,370 um2, 42% utilization | `make pnr-fcu PARAMS_pnr="NUM_FAULTS=16 NUM_PAIRS=1 LOG_DEPTH=8"` |
+| proofs | | 25 of 25 of Jackfish-FCU's tasks pass, with any single upset of a log control word proved to leave the log unchanged, and the chain fault of a fault line or acknowledge proved to come only from the same chain difference on two consecutive cycles | `make formal` |
+| clock, default build, slow corner | 480 MHz | worst setup slack +56.7 ps at WC and hold slack +30.8 ps at BC, ideal clock, before placement, with both chains of every line, acknowledge and the reset and every control copy kept | `make synth-fcu` |
+| size, default build | | 149,351 cells, 16,344 flops, 19,233 um2 (synthesized with `-noabc`) | `make synth-fcu` |
+| layout, min build (16 lines, 1 pair, log 8) | every net routed, no DRC, no negative slack at WC and BC | every net routed, 0 router DRC violations, worst setup slack +226.5 ps at WC, worst hold slack +28.8 ps at BC (and +67.1 ps at WC), 27,136 cells (without fill), 3,422 um2, 42% utilization | `make pnr-fcu PARAMS_pnr="NUM_FAULTS=16 NUM_PAIRS=1 LOG_DEPTH=8"` |
 | layout, 32 lines, 8 pairs, log 32 | the same | not completed: detailed routing ran out of memory. Best figures: 47,506 cells, no global-route overflow, +185.6 ps worst setup slack at WC after global routing, see `doc/known_issues.rst` | `make pnr-fcu` |
 | reset from X on the netlist | every control output known | every one known in reset and for 64 cycles after it, starting from X, on the routed min build's netlist | `make gl-reset` |
 
@@ -214,11 +217,11 @@ jf_lsc:
 | request rate, no same-word hold | one per cycle | 1.000 for read bursts and for alternating reads and writes at default and max. At min, `MAX_READS` 1 bounds reads to one per read latency plus one cycle: 0.333 for read bursts and 0.667 alternating, at latency 2 | `make test`, `lsc_throughput_reads` |
 | restore time, idle bus | D + STATE_WORDS + 3 from FROZEN, D = 1 | 20, 44 and 68 cycles at 16, 40 and 64 words, exact | `make test`, `lsc_restore_time` |
 | write wait behind reads | a cleared write that loses the port to a read takes the next free edge | every write issued on the first free port edge, or on the next after a read took the first, in an unbroken run of 48 reads at `MAX_READS` 1, 4 and 8 | `make test`, `lsc_write_wait_reads` |
-| upsets masked or reported | 99% of 2,000 | 100.00%: 436 masked, 1,018 reported and recovered by rollback, 546 reported and failed, no miss, durations Weibull with shape 0.8 and a scale of one 800 MHz period. No run let a wrong write or device read reach the system before `fatal_o` | `make campaign-lsc` |
+| upsets masked or reported | 99% of 2,000 | 100.00%: 441 masked, 1,014 reported and recovered by rollback, 545 reported and failed, no miss, durations Weibull with shape 0.8 and a scale of one 800 MHz period. No run let a wrong write or device read reach the system before `fatal_o` | `make campaign-lsc` |
 | mutants killed or proved equivalent | 30, at most 2 waived | 45 of 45 live rows (30 drawn first, 12 and then 6 for the new logic, 3 gone): 41 killed by their tests, 4 proved equivalent with eqy, none waived | `make mutants` |
 | clock, default build, slow corner | 800 MHz | worst setup slack +90.4 ps at WC and hold slack +15.0 ps at BC, ideal clock, before placement | `make synth` (`synth-lsc`) |
-| size, default build | | 24,566 cells, 4,722 flops, 3,697 um2 (synthesized with `-noabc`) | `make synth` (`synth-lsc`) |
-| layout, default build | every net routed, no DRC, no negative slack at WC and BC | every net routed, 0 router DRC violations, worst setup slack +35.3 ps at WC and +333.6 ps at BC, worst hold slack +7.5 ps at BC and +2.4 ps at WC, 29,162 cells (without fill), 4,019 um2, 44% utilization | `make pnr` (`pnr-lsc`) |
+| size, default build | | 24,600 cells, 4,724 flops, 3,700 um2 (synthesized with `-noabc`) | `make synth` (`synth-lsc`) |
+| layout, default build | every net routed, no DRC, no negative slack at WC and BC | every net routed, 0 router DRC violations, worst setup slack +32.1 ps at WC and +328.6 ps at BC, worst hold slack +8.9 ps at BC and +4.8 ps at WC, 29,131 cells (without fill), 4,021 um2, 44% utilization | `make pnr` (`pnr-lsc`) |
 | line and branch coverage of jf_lsc's `rtl/` | 90% each | 99.3% of lines (145 of 146), 97.9% of branches (232 of 237, 2 points excluded with reasons), 53 of 53 cover points | `make coverage` |
 | proofs | | 14 of 14 of jf_lsc's tasks pass: store queue order, once-only and check-before-issue, a passed-over write issued at the next free port edge, safe state changed only by clean commits, exact restore time and bounded recovery, final states left only by reset, at small sizes | `make formal` |
 
@@ -239,6 +242,6 @@ jf_lbist:
 | mutants killed or proved equivalent | 30, at most 2 waived | 37 of 37 (30 drawn first, 7 for the voted copies and the new timing): 34 killed by their tests, 3 proved equivalent with eqy, none waived | `make mutants` |
 | line and branch coverage of jf_lbist's `rtl/` | 90% each | 100.0% of lines (91 of 91), 100.0% of branches (130 of 130, 1 point excluded with its reason), 62 of 62 cover points, min and default builds | `make coverage` |
 | proofs | | 5 of 5 of jf_lbist's tasks pass: no CUT pulse within `SE_SETTLE` cycles of a control change, one MISR step per unload pulse and none in the first load, and the CUT window, by k-induction, the session-end bound bounded at depth 72 within small limits, at the min build | `make formal` |
-| clock, default build, slow corner | 800 MHz | worst setup slack +379.1 ps at WC and hold slack +23.8 ps at BC, ideal clock, before placement, one clock gate cell driving `cut_clk_o` and every voted copy kept | `make synth` (`synth-lbist`) |
-| size, default build | | 4,031 cells, 661 flops, 584.0 um2 (synthesized with `-noabc`) | `make synth` (`synth-lbist`) |
-| layout, default build | every net routed, no DRC, no negative slack at WC and BC | every net routed, 0 router DRC violations, worst setup slack +129.9 ps at WC and +143.9 ps at BC, worst hold slack +32.8 ps at BC and +17.4 ps at WC, 4,886 cells (without fill), 650 um2, 45% utilization | `make pnr` (`pnr-lbist`) |
+| clock, default build, slow corner | 800 MHz | worst setup slack +322.9 ps at WC and hold slack +24.5 ps at BC, ideal clock, before placement, and +1,967.6 ps setup and +59.3 ps hold slack to `cut_test_mode_o`, `cut_scan_en_o` and `cut_iso_o` on their two-cycle paths, one clock gate cell driving `cut_clk_o` and every voted copy kept | `make synth` (`synth-lbist`) |
+| size, default build | | 4,097 cells, 662 flops, 590 um2 (synthesized with `-noabc`) | `make synth` (`synth-lbist`) |
+| layout, default build | every net routed, no DRC, no negative slack at WC and BC | every net routed, 0 router DRC violations, worst setup slack +128.5 ps at WC and +142.1 ps at BC, worst hold slack +31.3 ps at BC and +15.6 ps at WC, to the three CUT controls +1,787.9 ps setup at WC and +76.1 ps hold at BC, 5,302 cells (without fill), 655 um2, 45% utilization | `make pnr` (`pnr-lbist`) |
