@@ -899,12 +899,12 @@ Continuous integration
 
 ``.ci/run`` runs ``make ci``, which is lint, elab, test, coverage, formal
 and mutants, for the three blocks. On a clean clone with 8 cores and an empty
-``HOME`` it took 1,442 s, while no other job ran. 615 results passed, none
+``HOME`` it took 1,623 s, while no other job ran. 645 results passed, none
 failed, and no known failure is listed. Coverage was met for all three
-blocks, 37 of 37 proofs of Jackfish-FCU and jf_lsc and 5 of 5 of jf_lbist
-passed, and every live mutant row was killed, proved equivalent or
-waived: 30 of Jackfish-FCU's (one waived), and 45 of jf_lsc's and 37 of
-jf_lbist's (none waived). Each mutant's copy and objects are removed once its result is
+blocks, 39 of 39 proofs of Jackfish-FCU and jf_lsc and 5 of 5 of jf_lbist
+passed, and every live mutant row was killed, proved equivalent or waived:
+30 of Jackfish-FCU's (one waived), and 45 of jf_lsc's and 37 of jf_lbist's
+(none waived). Each mutant's copy and objects are removed once its result is
 written, so the run holds about 5 GB of build output at its end.
 
 Measured results
